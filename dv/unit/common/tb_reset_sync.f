@@ -1,0 +1,4 @@
+rtl/fv_pkg.sv
+rtl/common/fv_sync.sv
+rtl/common/fv_reset_sync.sv
+dv/unit/common/tb_reset_sync.sv
