@@ -60,13 +60,14 @@ A crossing lasts two cycles. The cycle with ``i_bc_strobe`` high is phase 0. The
 strobe and checks it in every cycle. A strobe in an unexpected cycle, or a missing one, steps the
 strobe-error counter and the phase realigns to the strobe at once.
 
-The crossing tag is a 10-bit count that is never realigned. It is 0 during reset and advances by one
-at the start of every crossing after the internal reset has ended, so the first crossing whose strobe
-cycle comes after the last reset cycle has tag 1. Hits of a crossing are stamped with its tag. All
+The crossing tag is a 10-bit count that is never realigned. It advances by one at the start of
+every crossing, and the first crossing whose strobe cycle comes after the last reset cycle has
+tag 1. Hits of a crossing are stamped with its tag. All
 tag arithmetic is modulo 1,024, and ``age(x) = (tag_now - x) mod 1024``.
 
-The BCID is a 12-bit count for frame headers. It advances by one per crossing and wraps to 0 after
-``ORBIT_LENGTH - 1``. A BC0 command makes the BCID of its own crossing 0. A BC0 arriving when the
+The BCID is a 12-bit count for frame headers. It advances by one per crossing like the tag, so the
+first crossing after reset has BCID 1, and it wraps to 0 after ``ORBIT_LENGTH - 1``. After
+``ORBIT_LENGTH`` is lowered below the current BCID, the BCID wraps to 0 in the next crossing. A BC0 command makes the BCID of its own crossing 0. A BC0 arriving when the
 previous crossing's BCID was not ``ORBIT_LENGTH - 1`` is off orbit: the BCID is still set to 0, the
 off-orbit counter steps and the sticky status bit is set. The first BC0 after reset is never counted
 as off orbit. BC0 never touches the crossing tag, the ring or pending triggers.
@@ -104,17 +105,21 @@ Source          Trigger
 ==============  ============================================================================
 external        an L1A command in crossing ``c`` gives a trigger with ``T = c - LATENCY``
 self            a crossing ``x`` whose count of unmasked hit flags reaches ``SELF_THRESHOLD``
-                gives a trigger with ``T = x``, accepted in crossing ``x + 2``
+                gives a trigger with ``T = x``, accepted in crossing ``x + 1``
 calibration     a CAL command in crossing ``c`` drives ``o_inject = INJECT_ENABLE`` during
                 crossing ``C = c + 1``; an internal L1A follows in crossing ``C + CAL_DELAY``
                 with ``T = C + CAL_DELAY - LATENCY``
 ==============  ============================================================================
 
-An external L1A in the self or calibration mode is ignored and steps the ignored-L1A counter. A CAL
-command drives ``o_inject`` in every mode, but schedules an internal L1A only in the calibration
-mode. A source change applies to commands and hit counts sampled after the register write, and an
-internal L1A that falls due after the source has left the calibration mode is dropped and counted
-as ignored.
+Only the selected source makes triggers, so there is at most one per crossing. An external L1A in
+the self or calibration mode is ignored and steps the ignored-L1A counter. A CAL command drives
+``o_inject`` in every mode, but schedules an internal L1A only in the calibration mode. Up to four
+calibration triggers can be scheduled at once. The L1A of a further CAL is counted as ignored, and
+so is the second of two calibration L1As that fall due in one crossing (possible only after
+``CAL_DELAY`` was lowered). ``LATENCY`` and ``CAL_DELAY`` are read when the command is sampled. A
+source change applies to commands and hit counts sampled after the register write, and an internal
+L1A that falls due after the source has left the calibration mode is dropped and counted as
+ignored.
 
 Every accepted trigger takes the current L1ID, after which the L1ID advances modulo 4,096. EC0
 makes the next trigger take L1ID 0. A trigger accepted in the crossing of an EC0 is numbered before
@@ -126,14 +131,16 @@ taken from ``WINDOW`` when the trigger is accepted. A later change of ``WINDOW``
 affects later triggers only. The frame of the trigger contains every stored hit whose crossing tag
 lies in the window, exactly once, or it carries a flag that says why not.
 
-The late bound used by searches is ``L_search`` (register ``SEARCH_LATE_BOUND``), the largest late
-bound in force during the last 1,024 crossings. A raised bound takes effect at once. After a lowered
-one, searches keep the old largest value until 1,024 crossings after the last lowering. The window
+The late bound used by searches is ``L_search`` (register ``SEARCH_LATE_BOUND``), which never falls
+below the largest late bound in force during the last 1,024 crossings. A raised bound takes effect
+at once. After a lowering, searches keep the old largest value until 1,024 crossings after the
+write, and a further lowering in that time restarts the count. The window
 of a trigger closes at the start of crossing ``T + after + D + L_search + 1``, with ``L_search``
 captured at acceptance. With ``LATENCY >= after + D + L_search + 2`` the window is already closed
 when an L1A arrives.
 
-Up to 32 triggers can be pending, from acceptance until the last word of their frame has left.
+Up to 32 triggers can be pending. A trigger is pending from acceptance until the last word of its
+frame has left and every quadrant has finished with it.
 ``o_busy`` is high while 24 or more are pending, or while any quadrant's ring has fewer free
 entries than ``RING_BUSY_FREE``. A trigger accepted while 32 are pending is not lost. It is counted
 in an overflow record that stands for one or more consecutive triggers and takes the next free
@@ -263,8 +270,10 @@ acknowledges each byte and not the last one. The value of a register is captured
 is sent, so the two bytes belong together. A wrong device address is not acknowledged. A START or
 STOP in the middle of a byte ends the transfer. SCL may run at up to 1 MHz.
 
-Every configuration register is triplicated and refreshed in every cycle. A write outside a field's
-range stores the nearest limit. Bits outside the fields read 0. Addresses not listed read 0 and
+Every configuration register is triplicated and refreshed in every cycle. The field bits of a write
+are taken first, and a value outside the field's range then stores the nearest limit (so 600
+written to ``LATENCY`` keeps bits 8:0, 88, and stores 88). A write takes effect within 16 cycles of
+the SCL falling edge that ends its low data byte. Bits outside the fields read 0. Addresses not listed read 0 and
 ignore writes.
 
 ================  ===================  ==================================================  ========

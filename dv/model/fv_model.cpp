@@ -218,12 +218,8 @@ void Model::reset() {
   cal_previous_ = false;
   inject_now_.fill(false);
 
-  // The reset value counts as in force before the reset, so a lowering written at once after
-  // the reset still waits 1,024 crossings.
-  late_bound_history_.fill(config_.late_bound);
-  late_bound_uses_.fill(0);
-  late_bound_uses_[config_.late_bound] = kTagModulus;
   search_late_bound_ = config_.late_bound;
+  lowering_countdown_ = 0;
 
   self_pending_.clear();
   cal_pending_.clear();
@@ -245,7 +241,13 @@ void Model::write_register(uint16_t address, uint16_t value) {
       config_.before = value & 0x7;
       config_.after = (value >> 4) & 0x7;
       return;
-    case reg::kLateBound: config_.late_bound = value & 0xF; return;
+    case reg::kLateBound: {
+      bool lowered = (value & 0xF) < config_.late_bound;
+      config_.late_bound = value & 0xF;
+      if (lowered) lowering_countdown_ = kTagModulus;
+      search_late_bound_ = std::max(search_late_bound_, config_.late_bound);
+      return;
+    }
     case reg::kLinkRate: config_.link_rate = clamp_field(value, 2, 0, 2); return;
     case reg::kTriggerSource: config_.source = clamp_field(value, 2, 0, 2); return;
     case reg::kSelfThreshold: config_.self_threshold = clamp_field(value, 9, 1, 256); return;
@@ -307,7 +309,7 @@ uint16_t Model::known_bits(uint16_t address) {
 }
 
 int Model::search_late_bound() const {
-  return std::max(search_late_bound_, config_.late_bound);
+  return search_late_bound_;
 }
 
 std::array<bool, 256> Model::inject_next() const {
@@ -379,9 +381,8 @@ void Model::fill_open_frames() {
   open_frames_.swap(still_open);
 }
 
-void Model::accept(int type) {
+void Model::accept(int type, int age) {
   int64_t now = static_cast<int64_t>(count_);
-  int age = type == kTriggerSelf ? 2 : config_.latency;
   int64_t trigger = now - age;
 
   ExpectedFrame expected;
@@ -393,7 +394,7 @@ void Model::accept(int type) {
   expected.frame.after = config_.after;
   expected.accept_crossing = static_cast<int>(now);
   expected.trigger_crossing = static_cast<int>(trigger);
-  expected.latency = config_.latency;
+  expected.latency = type == kTriggerSelf ? config_.latency : age;
   expected.search_late_bound = search_late_bound_;
   expected.close_crossing = static_cast<int>(std::max<int64_t>(
       now, trigger + config_.after + kReadoutDelay + search_late_bound_ + 1));
@@ -415,17 +416,9 @@ void Model::crossing(const CrossingInput& in) {
   int64_t now = static_cast<int64_t>(count_);
   int slot = modulo(now, kTagModulus);
 
-  // search late bound over the last 1,024 crossings
-  --late_bound_uses_[late_bound_history_[slot]];
-  late_bound_history_[slot] = config_.late_bound;
-  ++late_bound_uses_[config_.late_bound];
-  search_late_bound_ = 0;
-  for (int bound = 15; bound >= 0; --bound) {
-    if (late_bound_uses_[bound] > 0) {
-      search_late_bound_ = bound;
-      break;
-    }
-  }
+  // search late bound
+  if (lowering_countdown_ > 0 && --lowering_countdown_ == 0) search_late_bound_ = config_.late_bound;
+  search_late_bound_ = std::max(search_late_bound_, config_.late_bound);
 
   // command decode
   DecodedCommand decoded = decode_command(in.command);
@@ -455,10 +448,9 @@ void Model::crossing(const CrossingInput& in) {
     bcid_ = previous >= orbit - 1 ? 0 : previous + 1;
   }
 
-  // injection and calibration schedule
+  // injection
   inject_now_ = inject_next();
   cal_previous_ = cal;
-  if (cal && config_.source == kSourceCalibration) cal_pending_.insert(now + 1 + config_.cal_delay);
 
   // front-end sample
   auto& hits = history_hits_[slot];
@@ -479,38 +471,50 @@ void Model::crossing(const CrossingInput& in) {
     flags.set(pixel);
   }
   if (config_.source == kSourceSelf && static_cast<int>(hits.size()) >= config_.self_threshold)
-    self_pending_.push_back(now + 2);
+    self_pending_.push_back(now + 1);
 
   fill_open_frames();
 
-  // trigger of this crossing
+  // trigger of this crossing, from the selected source only
   int chosen = -1;
-  auto offer = [&](int type) {
-    if (chosen < 0) {
-      chosen = type;
+  int age = 0;
+  if (!self_pending_.empty() && self_pending_.front() == now) {
+    self_pending_.pop_front();
+    if (config_.source == kSourceSelf) {
+      chosen = kTriggerSelf;
+      age = 1;
+    }
+  }
+  while (!cal_pending_.empty() && cal_pending_.begin()->first == now) {
+    int latency = cal_pending_.begin()->second;
+    cal_pending_.erase(cal_pending_.begin());
+    if (config_.source != kSourceCalibration) {
+      step_counter(kCounterIgnoredL1a);
+    } else if (chosen < 0) {
+      chosen = kTriggerCalibration;
+      age = latency;
     } else {
       step_counter(kCounterIgnoredL1a);
       ++collisions_;
     }
-  };
-  if (!self_pending_.empty() && self_pending_.front() == now) {
-    self_pending_.pop_front();
-    offer(kTriggerSelf);
-  }
-  while (!cal_pending_.empty() && *cal_pending_.begin() == now) {
-    cal_pending_.erase(cal_pending_.begin());
-    if (config_.source == kSourceCalibration)
-      offer(kTriggerCalibration);
-    else
-      step_counter(kCounterIgnoredL1a);
   }
   if (l1a) {
-    if (config_.source == kSourceExternal)
-      offer(kTriggerExternal);
+    if (config_.source == kSourceExternal) {
+      chosen = kTriggerExternal;
+      age = config_.latency;
+    } else {
+      step_counter(kCounterIgnoredL1a);
+    }
+  }
+  if (chosen >= 0) accept(chosen, age);
+
+  // The L1As due in this crossing have left the queue, so a CAL can take a place freed now.
+  if (cal && config_.source == kSourceCalibration) {
+    if (static_cast<int>(cal_pending_.size()) < kCalibrationQueue)
+      cal_pending_.emplace(now + 1 + config_.cal_delay, config_.latency);
     else
       step_counter(kCounterIgnoredL1a);
   }
-  if (chosen >= 0) accept(chosen);
 
   // EC0 after numbering
   if (ec0) l1id_ = 0;

@@ -4,7 +4,7 @@
 #include <bitset>
 #include <cstdint>
 #include <deque>
-#include <set>
+#include <map>
 #include <vector>
 
 #include "fv_frame.h"
@@ -74,6 +74,7 @@ DecodedCommand decode_command(uint8_t word);
 constexpr int kReadoutDelay = 3;
 constexpr int kSecondHitCrossings = 8;  // column readout serves a pixel within 16 reads
 constexpr int kExpiryAge = 960;
+constexpr int kCalibrationQueue = 4;  // calibration triggers scheduled at once
 
 struct CrossingInput {
   std::array<bool, 256> hit{};
@@ -86,7 +87,7 @@ struct ExpectedFrame {
   int accept_crossing = 0; // crossing count since reset in which the trigger was accepted
   int close_crossing = 0;  // later of acceptance and the window close
   int trigger_crossing = 0;  // T as a crossing count, zero or negative before the reset
-  int latency = 0;           // LATENCY at acceptance
+  int latency = 0;           // LATENCY read with the command
   int search_late_bound = 0; // L_search at acceptance
   int sequence = 0;          // accepted triggers before this one since reset
 };
@@ -120,7 +121,7 @@ class Model {
   bool second_hit_possible(int pixel, int tag, int depth = kSecondHitCrossings) const;
   bool second_hit_possible_at(int pixel, int64_t crossing, int depth = kSecondHitCrossings) const;
 
-  // Crossings in which two triggers fell due and all but the first were counted as ignored.
+  // Crossings in which two calibration L1As fell due and the later one was counted as ignored.
   int collisions() const { return collisions_; }
 
  private:
@@ -141,7 +142,7 @@ class Model {
 
   bool masked(int pixel) const;
   void step_counter(int counter);
-  void accept(int type);
+  void accept(int type, int age);
   void collect(ExpectedFrame& expected, int64_t crossing) const;
   void fill_open_frames();
 
@@ -156,12 +157,11 @@ class Model {
   bool cal_previous_ = false;
   std::array<bool, 256> inject_now_{};
 
-  std::array<int, kTagModulus> late_bound_history_{};
-  std::array<int, 16> late_bound_uses_{};
   int search_late_bound_ = 8;
+  int lowering_countdown_ = 0;  // crossings until a lowered late bound reaches searches
 
-  std::deque<int64_t> self_pending_;   // crossing of acceptance
-  std::multiset<int64_t> cal_pending_; // crossing of the internal L1A
+  std::deque<int64_t> self_pending_;          // crossing of acceptance
+  std::multimap<int64_t, int> cal_pending_;   // crossing of the internal L1A, LATENCY at the CAL
 
   std::array<std::vector<Hit>, kTagModulus> history_hits_;
   std::array<std::bitset<256>, kTagModulus> history_flags_;

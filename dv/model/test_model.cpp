@@ -136,20 +136,27 @@ void test_register_clamping() {
       {reg::kLatency, 500, 480, "latency above range"},
       {reg::kLatency, 200, 200, "latency in range"},
       {reg::kLatency, 0x0200 | 20, 20, "latency bits above field dropped"},
+      {reg::kLatency, 600, 88, "latency field bits before the limit"},
+      {reg::kLatency, 0x0205, 16, "latency field below range"},
       {reg::kWindow, 0xFFFF, 0x77, "window fields only"},
       {reg::kWindow, 0x0025, 0x25, "window before 5 after 2"},
       {reg::kLateBound, 0x00FF, 15, "late bound field"},
       {reg::kLinkRate, 3, 2, "link rate above range"},
       {reg::kLinkRate, 0, 0, "link rate 320"},
+      {reg::kLinkRate, 0x0005, 1, "link rate field bits"},
       {reg::kTriggerSource, 3, 2, "trigger source above range"},
       {reg::kSelfThreshold, 0, 1, "self threshold below range"},
       {reg::kSelfThreshold, 300, 256, "self threshold above range"},
+      {reg::kSelfThreshold, 0x0200, 1, "self threshold field zero"},
       {reg::kCalDelay, 5, 16, "cal delay below range"},
       {reg::kCalDelay, 511, 511, "cal delay top"},
       {reg::kOrbitLength, 10, 16, "orbit below range"},
       {reg::kOrbitLength, 4095, 4095, "orbit top"},
+      {reg::kOrbitLength, 0x1005, 16, "orbit field below range"},
       {reg::kRingBusyFree, 2000, 1024, "ring busy free above range"},
       {reg::kRingBusyFree, 0, 0, "ring busy free zero"},
+      {reg::kRingBusyFree, 0x0C00, 1024, "ring busy free field at the top"},
+      {reg::kRingBusyFree, 0x0900, 256, "ring busy free field bits"},
       {reg::kPixelMask + 15, 0xA5A5, 0xA5A5, "pixel mask full width"},
       {reg::kInjectEnable + 0, 0x8001, 0x8001, "inject enable full width"},
   };
@@ -297,10 +304,10 @@ void test_l1id() {
   add_hit(hits, 5);
   at_crossing(model, 10, hits);
   at_crossing(model, 20, hits);
-  at_crossing(model, 22, command_input(Command::kBc0Ec0));
+  at_crossing(model, 21, command_input(Command::kBc0Ec0));
   check_equal(model.expected().size(), 2, "two self triggers");
   check_equal(model.expected()[1].frame.l1id, 1, "self trigger in BC0+EC0 crossing numbered first");
-  check_equal(model.expected()[1].frame.bcid, 3564 - 2, "self trigger sees BCID after BC0");
+  check_equal(model.expected()[1].frame.bcid, 3564 - 1, "self trigger sees BCID after BC0");
   check_equal(model.l1id_next(), 0, "BC0+EC0 resets l1id");
 
   // wrap at 4,096
@@ -483,12 +490,11 @@ void test_self_trigger() {
   CrossingInput reach = below;
   add_hit(reach, 200);
   at_crossing(model, 60, reach);
+  check_equal(model.expected().size(), 0, "not accepted in x");
   model.crossing(CrossingInput());
-  check_equal(model.expected().size(), 0, "not accepted in x + 1");
-  model.crossing(CrossingInput());
-  check_equal(model.expected().size(), 1, "accepted in x + 2");
+  check_equal(model.expected().size(), 1, "accepted in x + 1");
   const ExpectedFrame& expected = model.expected().front();
-  check_equal(expected.accept_crossing, 62, "accept crossing");
+  check_equal(expected.accept_crossing, 61, "accept crossing");
   check_equal(expected.frame.trigger_type, kTriggerSelf, "self trigger type");
   check_equal(expected.frame.tag, 60, "T = x");
   check_equal(expected.frame.bcid, 60, "self header bcid");
@@ -519,10 +525,10 @@ void test_self_trigger() {
   check_equal(model.expected().size(), 1, "L1A ignored in self mode");
   check_equal(model.read_register(reg::kCounter + kCounterIgnoredL1a), 1, "ignored L1A counted");
 
-  // BC0 between sample and acceptance
+  // BC0 in the crossing of acceptance
   at_crossing(model, 100, reach);
   at_crossing(model, 101, command_input(Command::kBc0));
-  model.crossing(CrossingInput());
+  check_equal(model.expected().back().accept_crossing, 101, "self trigger accepted with the BC0");
   check_equal(model.expected().back().frame.bcid, 3563, "self header bcid across BC0");
 
   // consecutive crossings
@@ -530,7 +536,7 @@ void test_self_trigger() {
   at_crossing(model, 201, reach);
   idle_until(model, 210);
   check_equal(model.expected().size(), 4, "self triggers in consecutive crossings");
-  check_equal(model.expected()[3].accept_crossing, 203, "second consecutive accepted at x + 2");
+  check_equal(model.expected()[3].accept_crossing, 202, "second consecutive accepted at x + 1");
 }
 
 // CALIBRATION
@@ -607,10 +613,61 @@ void test_calibration() {
   model.write_register(reg::kCalDelay, 40);
   idle_until(model, 230);
   check_equal(model.expected().back().accept_crossing, 218, "delay in force at the CAL");
+
+  // latency captured with the CAL
+  at_crossing(model, 300, command_input(Command::kCal));
+  model.write_register(reg::kLatency, 30);
+  idle_until(model, 345);
+  check_equal(model.expected().back().accept_crossing, 341, "latency change leaves the due crossing");
+  check_equal(model.expected().back().frame.tag, 341 - 16, "T uses LATENCY at the CAL");
+  check_equal(model.expected().back().frame.bcid, 341 - 16, "header bcid uses LATENCY at the CAL");
 }
 
-// TRIGGER COLLISION
-void test_collision() {
+void test_calibration_queue() {
+  Model model;
+  model.write_register(reg::kLatency, 16);
+  model.write_register(reg::kCalDelay, 20);
+  model.write_register(reg::kTriggerSource, kSourceCalibration);
+  model.write_register(reg::kInjectEnable + 0, 0x0001);
+
+  // four scheduled, the fifth is ignored
+  for (int crossing = 10; crossing <= 16; crossing += 2)
+    at_crossing(model, crossing, command_input(Command::kCal));
+  at_crossing(model, 18, command_input(Command::kCal));
+  check(model.inject_next()[0], "fifth CAL still injects");
+  check_equal(model.read_register(reg::kCounter + kCounterIgnoredL1a), 1, "fifth CAL L1A ignored");
+  idle_until(model, 31);
+  check_equal(model.expected().size(), 1, "first of four at C + delay");
+
+  // a place freed by the first trigger
+  at_crossing(model, 32, command_input(Command::kCal));
+  idle_until(model, 60);
+  check_equal(model.read_register(reg::kCounter + kCounterIgnoredL1a), 1, "CAL after a free place");
+  check_equal(model.expected().size(), 5, "four triggers and one after the free place");
+  const int want[] = {31, 33, 35, 37, 53};
+  for (int i = 0; i < 5; ++i)
+    check_equal(model.expected()[i].accept_crossing, want[i], "queued trigger " + std::to_string(i));
+  check_equal(model.collisions(), 0, "no collision in the queue");
+
+  // two internal L1As due in one crossing after CAL_DELAY was lowered
+  model.reset();
+  model.write_register(reg::kLatency, 16);
+  model.write_register(reg::kCalDelay, 40);
+  model.write_register(reg::kTriggerSource, kSourceCalibration);
+  at_crossing(model, 10, command_input(Command::kCal));
+  model.write_register(reg::kCalDelay, 20);
+  model.write_register(reg::kLatency, 20);
+  at_crossing(model, 30, command_input(Command::kCal));
+  idle_until(model, 60);
+  check_equal(model.expected().size(), 1, "one trigger for two L1As due together");
+  check_equal(model.expected().front().accept_crossing, 51, "due crossing of both");
+  check_equal(model.expected().front().frame.tag, 51 - 16, "the earlier CAL makes the trigger");
+  check_equal(model.read_register(reg::kCounter + kCounterIgnoredL1a), 1, "second L1A ignored");
+  check_equal(model.collisions(), 1, "collision counted");
+}
+
+// SOURCE CHANGE BETWEEN COUNT AND ACCEPTANCE
+void test_source_change() {
   Model model;
   model.write_register(reg::kLatency, 16);
   model.write_register(reg::kTriggerSource, kSourceSelf);
@@ -619,12 +676,14 @@ void test_collision() {
   add_hit(in, 3);
   at_crossing(model, 50, in);
   model.write_register(reg::kTriggerSource, kSourceExternal);
-  at_crossing(model, 51, in);
-  at_crossing(model, 52, command_input(Command::kL1a));
+  at_crossing(model, 51, command_input(Command::kL1a));
   check_equal(model.expected().size(), 1, "one trigger per crossing");
-  check_equal(model.expected().front().frame.trigger_type, kTriggerSelf, "self trigger kept");
-  check_equal(model.read_register(reg::kCounter + kCounterIgnoredL1a), 1, "L1A counted ignored");
-  check_equal(model.collisions(), 1, "collision counted");
+  check_equal(model.expected().front().frame.trigger_type, kTriggerExternal,
+              "only the selected source triggers");
+  check_equal(model.expected().front().frame.tag, 51 - 16, "external T");
+  check_equal(model.read_register(reg::kCounter + kCounterIgnoredL1a), 0, "L1A not ignored");
+  check_equal(model.collisions(), 0, "no collision between sources");
+  at_crossing(model, 52, in);
   idle_until(model, 60);
   check_equal(model.expected().size(), 1, "no self trigger after the source change");
 }
@@ -676,6 +735,37 @@ void test_close_and_search_bound() {
   check_equal(model.read_register(reg::kSearchLateBound), 8, "reset value held after reset");
   idle_until(model, 1030);
   check_equal(model.read_register(reg::kSearchLateBound), 2, "lowered after reset");
+
+  // lowering, raise and lowering
+  model.reset();
+  model.write_register(reg::kLateBound, 12);
+  check_equal(model.read_register(reg::kSearchLateBound), 12, "raise from the default at once");
+  idle_until(model, 10);
+  model.write_register(reg::kLateBound, 3);
+  idle_until(model, 500);
+  check_equal(model.read_register(reg::kSearchLateBound), 12, "first lowering held");
+  model.write_register(reg::kLateBound, 6);
+  check_equal(model.read_register(reg::kSearchLateBound), 12, "raise below the held value");
+  idle_until(model, 900);
+  model.write_register(reg::kLateBound, 5);
+  idle_until(model, 1100);
+  check_equal(model.read_register(reg::kSearchLateBound), 12, "second lowering restarts the hold");
+  at_crossing(model, 1200, command_input(Command::kL1a));
+  check_equal(model.expected().back().search_late_bound, 12, "held value captured");
+  idle_until(model, 1920);
+  check_equal(model.read_register(reg::kSearchLateBound), 12, "held until 1,024 after the write");
+  idle_until(model, 1930);
+  check_equal(model.read_register(reg::kSearchLateBound), 5, "current value after the hold");
+  check_equal(model.read_register(reg::kLateBound), 5, "late bound itself");
+
+  model.write_register(reg::kLateBound, 15);
+  check_equal(model.read_register(reg::kSearchLateBound), 15, "raise above the held value");
+  idle_until(model, 1940);
+  model.write_register(reg::kLateBound, 0);
+  idle_until(model, 2960);
+  check_equal(model.read_register(reg::kSearchLateBound), 15, "lowered to 0, held");
+  idle_until(model, 2970);
+  check_equal(model.read_register(reg::kSearchLateBound), 0, "0 after the hold");
 }
 
 // SECOND HITS
@@ -815,7 +905,8 @@ int main() {
   test_masks_at_sample();
   test_self_trigger();
   test_calibration();
-  test_collision();
+  test_calibration_queue();
+  test_source_change();
   test_reset_drops_pending();
   test_close_and_search_bound();
   test_second_hit();
