@@ -1,0 +1,145 @@
+Design review
+=============
+
+The plan was reviewed before design work by reviewers who had no part in it. They worked concrete
+cases through it and reported only faults they could show. A second reading of the plan added the
+cases S1 to S5, and the protocol models added M1 and M2. The table keeps each failing case, its
+severity, the fix and the test or run that covers it. Test names are those of ``make test`` (top
+level ``top:<name>``, unit benches ``<unit>:<name>``).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 40 10 30 16
+
+   * - Row
+     - Failing case
+     - Severity
+     - Fix
+     - Test or run
+   * - R1
+     - Latency 480, window 1/1, ``L`` 8. A late or dropped hit of crossing ``T`` is entered in a
+       loss table, and the entry leaves once older than the retention, while the engine reaches
+       the end marker of trigger ``T`` later. The frame misses the hit without a flag.
+     - unflagged loss
+     - A loss-table entry leaves only when its last tag is older than the retire crossing less
+       ``D``.
+     - ``ring:drop_table``, ``matcher:late_table``
+   * - R2
+     - Self-trigger, ``L`` 0, window 0/0. A 64-hit burst lands in one quadrant before ``T`` and a
+       hit of ``T`` waits behind it past the window close. No late tag is known yet, so the frame
+       looks complete.
+     - unflagged loss
+     - Lateness is declared in the crossing it happens by comparing every waiting hit with the
+       tag that has just become late, and end markers read the tables one crossing after the
+       window closes.
+     - ``collector:late_burst``
+   * - R3
+     - The hit/end-marker type bit of an event FIFO word lay outside the SECDED code. One flip
+       ends a quadrant's part early and shifts every later frame.
+     - lost sync
+     - Each event FIFO word is one codeword over the type and payload, re-encoded by the engine.
+     - ``builder:event_errors``
+   * - R4
+     - 640 Mb/s at 1 MHz: a queued trigger reaches its engine at a true age of 1,100, which reads
+       as 76, and the engine searches crossing ``T + 1024``.
+     - unflagged corruption
+     - A sweep sets a sticky expired bit at age 960, and expired entries are framed with the flag
+       without touching index or ring.
+     - ``matcher:expiry``
+   * - R5
+     - A trigger released at 960 lets retirement pass the next trigger's data. Clamping only the
+       start gives a range of about 1,470 addresses.
+     - hang, then mass loss
+     - Start, end and retire pointer are compared as distances behind the write pointer, and an
+       end that is not newer than the retire pointer gives an empty, expired range.
+     - ``matcher:end_retired``, ring-pipeline model
+   * - R6
+     - Self-trigger at latency 480: the header BCID was ``BCID_now - latency``, 480 crossings off
+       the hits.
+     - wrong frame
+     - The BCID is ``BCID_now - age(T)`` for every source.
+     - ``timing:trigger_bcid``
+   * - R7
+     - Calibration on all 64 pixels of a quadrant: one ring write per cycle lets only
+       ``2 (D + L + 1)`` hits of a crossing be on time.
+     - documented limit
+     - Kept. The specification states the limit and the excess is flagged late.
+     - not yet written (top-level calibration test)
+   * - R8
+     - More than about 17 back-to-back L1As at 1,280 Mb/s fill the ring with held data before the
+       trigger FIFO reaches 24.
+     - flagged loss, late busy
+     - Busy is also raised while a ring has fewer free entries than ``RING_BUSY_FREE``.
+     - not yet written (top-level burst test)
+   * - R9
+     - The slow-corner access time of the macros (6.5 ns ring, 7.2 ns index) leaves too little of
+       12.5 ns for SECDED and tag filtering or a retire-pointer update.
+     - timing miss
+     - Every macro output is registered before logic.
+     - ``make synth``
+   * - R10
+     - The late bound is lowered from 15 to 0 with triggers pending. A hit written on time under
+       15 lies past the end of a later search computed with 0.
+     - unflagged loss
+     - Searches and window-close waits use the largest late bound of the last 1,024 crossings.
+     - ``i2c:search_late_bound``
+   * - R11
+     - A flip in an overflow record's count or type bit, or in ``T``, duplicates or loses frames
+       or shifts quadrant data by one event.
+     - lost sync
+     - Trigger FIFO entries are SECDED-protected and corrected by the sweep, end markers carry the
+       slot number checked by the builder, and the window-close wait is bounded from acceptance.
+     - ``matcher:entry_errors``, ``builder:slot_mismatch``
+   * - R12
+     - 320 Mb/s with the trigger FIFO full: an L1A waits in an overflow record, EC0 comes, and the
+       next L1A needs a second record.
+     - lost or misnumbered frame
+     - A waiting record keeps a second count for triggers after an EC0, and a further EC0 before
+       placement is counted and flagged.
+     - ``matcher:overflow_ec0``, trigger-flow model
+   * - S1
+     - Noisy pixels lose hits in every crossing, so one loss range grows without bound and wraps
+       the tag space. A trigger at age 480 then lies outside the stored range and its frame is not
+       flagged.
+     - unflagged loss
+     - Every crossing, the first tag of each live range is moved up to the retire crossing less
+       ``D``, so no range can reach 1,024.
+     - ``ring:drop_table``, ring-pipeline model
+   * - S2
+     - One upset in the single reset synchronizer resets all three copies of every triplicated
+       register, losing the pending triggers and the configuration.
+     - lost sync
+     - Three reset synchronizer chains, one for each copy of every triplicated register, so an
+       upset in one chain resets one copy and the vote repairs it.
+     - ``common:tmr_reg`` (not yet at the top level)
+   * - S3
+     - A quadrant with no hits: start, end and retire pointer are equal and the frame is flagged
+       expired although nothing was lost. At low occupancy about half of all frames are affected.
+     - false flag
+     - An empty range is expired only when its start is older than the retire pointer.
+     - ``matcher:empty_range``, ring-pipeline model
+   * - S4
+     - Window settings and BCID in a trigger FIFO entry were unprotected. A flip in ``before``
+       narrows the search and the frame leaves incomplete and unflagged.
+     - unflagged loss
+     - The whole entry, with BCID, window, late bound and expired bit, is one SECDED codeword.
+     - ``matcher:entry_errors``
+   * - S5
+     - The CRC did not cover the trailer. One link bit error clearing the dropped bit makes an
+       incomplete event look complete.
+     - unflagged loss
+     - The CRC covers header, hits and trailer words 0 and 1.
+     - ``builder:crc``
+   * - M1
+     - The builder frames an overflow record and frees its entry while an engine still finishing
+       an earlier trigger has not skipped the record. A new trigger written there is read in the
+       record's turn.
+     - lost sync
+     - An entry is freed only when the builder and every engine have passed it.
+     - trigger-flow model, ``matcher:record_behind_engine``
+   * - M2
+     - The index entry of a crossing took the write pointer after the write of its phase-0 cycle,
+       so that hit fell outside its own crossing's range.
+     - unflagged loss
+     - The index entry takes the pointer from before the phase-0 write.
+     - ring-pipeline model, ``collector:index``
