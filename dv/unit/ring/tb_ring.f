@@ -1,0 +1,8 @@
+rtl/fv_pkg.sv
+rtl/common/fv_tmr_reg.sv
+rtl/common/fv_sram_model.sv
+rtl/common/fv_sram_sp.sv
+rtl/ring/fv_ring_pkg.sv
+rtl/ring/fv_ring_drop_table.sv
+rtl/ring/fv_ring_manager.sv
+dv/unit/ring/tb_ring.sv
