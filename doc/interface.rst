@@ -147,12 +147,21 @@ in an overflow record that stands for one or more consecutive triggers and takes
 place. For every trigger of a record the link carries a header-only frame with the overflow flag
 and that trigger's L1ID. If an EC0 comes while a record waits, the record goes on counting the later
 triggers from L1ID 0. A further EC0 before the record is placed steps the EC0-overflow counter and
-sets the EC0-overflow status bit in that record's frames.
+sets the EC0-overflow status bit in that record's frames. The triggers after the second EC0 are
+then numbered on from the first restart, so their L1IDs are wrong, and the flag says so.
 
-A trigger that reaches the age of 960 crossings before its quadrants have been searched is expired:
-its frame carries the expired flag and holds no hits of the quadrants not yet searched. A trigger
-whose data were retired before its search (for example after a latency increase) is also expired.
-An empty window that lost nothing is not expired.
+Triggers expire so that no search can alias across the tag wrap. The trigger FIFO marks every
+pending trigger expired at the age of 960 crossings, and a quadrant that has not finished its search
+of a trigger by the age of 956 crossings gives it up (its hold covers the widest window, 7 crossings
+before ``T``, plus ``D``). The quadrants that gave up, or had not started, report the expired flag
+and none of their hits. A quadrant that finished its search in time reports its hits without the
+flag, even when the trailer leaves later. A trigger whose data were retired before its search (for
+example after a latency increase), or whose window reaches back before the last reset, is also
+expired. An empty window that lost nothing is not expired.
+
+While a quadrant holds a trigger, retirement does not pass the first crossing that the trigger
+can need. A hold older than 960 crossings stops retirement at the age of 960 instead, so the data
+of younger pending triggers is kept.
 
 Fast commands
 -------------
@@ -238,7 +247,8 @@ Bit    Name              Set when
 1      dropped           a window crossing overlaps the drop-range table of some quadrant
 2      late              a window crossing overlaps the late-loss table of some quadrant
 3      expired           the trigger expired or its data were retired before the search
-4      index error       an index entry needed by the search was uncorrectable
+4      index error       an index entry needed by the search was uncorrectable, or the two
+                         entries gave a reversed range
 5      hit error         an uncorrectable hit was discarded
 6      link reset        the frame is resent after a link reset cut it
 7      slot mismatch     a quadrant's part belonged to another trigger and was realigned

@@ -1,0 +1,159 @@
+#pragma once
+
+#include <chrono>
+#include <cstdint>
+#include <functional>
+#include <memory>
+#include <random>
+#include <stdexcept>
+#include <string>
+#include <vector>
+
+#include "agents.h"
+#include "checker.h"
+#include "fv_model.h"
+#include "link_parser.h"
+
+class VerilatedContext;
+class Vfv_roc_top;
+
+namespace tb {
+
+// thrown to end a test at once (assertion in the design, watchdog, hang)
+class TestAbort : public std::runtime_error {
+ public:
+  using std::runtime_error::runtime_error;
+};
+
+struct ChipSetup {
+  int latency = 480;
+  int before = 1;
+  int after = 1;
+  int late_bound = 8;
+  int link_rate = 2;
+  int source = fv::kSourceExternal;
+  int self_threshold = 16;
+  int cal_delay = 481;
+  int orbit_length = 3564;
+  int ring_busy_free = 128;
+};
+
+class Bench {
+ public:
+  Bench(const std::string& name, uint64_t seed, uint64_t max_cycles);
+  ~Bench();
+  Bench(const Bench&) = delete;
+  Bench& operator=(const Bench&) = delete;
+
+  // RESET
+  void reset(int crossings_low = 4, bool release_in_phase1 = false);
+  void assert_reset() { reset_requested_ = true; }
+  void release_reset(bool in_phase1 = false);
+  void set_reset_noise(bool noise) { reset_noise_ = noise; }
+
+  // TIME
+  void step();
+  void run(int crossings);
+  void run_until(uint64_t crossing);
+  void drain(int max_crossings = 4000);
+  void finish();  // drain, status registers, parser and checker end checks
+
+  // CONFIGURATION THROUGH I2C, each call runs the chip until the transfer ends
+  void write(uint16_t address, uint16_t value) { write(address, std::vector<uint16_t>{value}); }
+  void write(uint16_t address, const std::vector<uint16_t>& values);
+  std::vector<uint16_t> read(uint16_t address, int count);
+  void configure(const ChipSetup& setup);
+  void check_registers(uint16_t address, int count);
+  void check_status_registers();
+  void wait_i2c(int number);
+
+  // MEASUREMENT
+  void start_measurement();
+  void stop_measurement() { measuring_ = false; }
+  double busy_fraction() const {
+    return measured_cycles_ ? static_cast<double>(busy_cycles_) / measured_cycles_ : 0.0;
+  }
+  double seconds() const;
+  void print_summary() const;
+
+  // ERRORS
+  void error(const std::string& text);
+  void check(bool condition, const std::string& text) {
+    if (!condition) error(text);
+  }
+  int errors() const { return errors_; }
+  const std::string& name() const { return name_; }
+
+  uint64_t crossing() const { return model.crossings(); }
+  uint64_t cycle() const { return cycle_; }
+  uint64_t strobe_cycle(int64_t crossing) const;
+  bool link_busy() const { return parser.in_frame(); }
+
+  // SCL period in core cycles for every bench; 80 is the 1 MHz limit of the target
+  static int scl_period;
+
+  // Harness rules that tests relax for the cases they create
+  bool expect_no_strobe_errors = true;
+  bool upsets_injected = false;
+
+  // Triplicated copies are compared after each test. Until upsets are injected through public
+  // signals this reads the mismatch counters and the status register.
+  std::function<void(Bench&)> triplication_check;
+
+  fv::Model model;
+  FrontEnd front_end;
+  CommandDriver commands;
+  I2cMaster i2c;
+  LinkParser parser;
+  Checker checker;
+
+ private:
+  void edge(bool strobe, uint8_t rst_n);
+  void after_edge();
+  void drive_inputs(const fv::CrossingInput& in);
+  void enter_reset();
+  void check_inject(bool strobe_edge);
+  void check_link();
+  void apply_writes();
+
+  std::string name_;
+  uint64_t max_cycles_;
+  std::unique_ptr<VerilatedContext> context_;
+  std::unique_ptr<Vfv_roc_top> top_;
+  std::chrono::steady_clock::time_point started_;
+
+  uint64_t cycle_ = 0;
+  uint8_t rst_sample_[2] = {1, 1};  // i_rst_n sampled one and two edges ago
+  bool ever_reset_ = false;
+  bool internal_reset_ = false;
+  bool reset_requested_ = false;
+  int release_phase_ = -1;
+  bool reset_noise_ = false;
+  bool reset_output_reported_ = false;
+  bool was_functional_ = false;
+  bool reset_entered_ = false;
+  uint64_t resets_ = 0;
+  bool first_slot_ = true;
+
+  std::vector<uint64_t> strobe_cycles_;  // by crossing since reset
+
+  uint64_t last_valid_cycle_ = 0;
+  uint16_t last_word_ = 0;
+  bool word_change_reported_ = false;
+  bool slot_gap_reported_ = false;
+  int frame_spacing_ = 0;
+  bool spacing_reported_ = false;
+  uint64_t rate_written_cycle_ = 0;
+  int previous_rate_ = 2;
+
+  uint64_t busy_cycles_ = 0;
+  uint64_t measured_cycles_ = 0;
+  bool measuring_ = false;
+  uint64_t link_resets_ = 0;
+
+  std::mt19937_64 noise_;
+  int errors_ = 0;
+  int reported_ = 0;
+};
+
+}  // namespace tb
