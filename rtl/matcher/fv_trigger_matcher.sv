@@ -1,0 +1,226 @@
+// Trigger matcher: trigger FIFO, four quadrant search engines and late-loss tables.
+module fv_trigger_matcher
+  import fv_pkg::*;
+  import fv_matcher_pkg::*;
+(
+    input  logic                                              i_clk,
+    input  logic                                              i_rst_n,
+    input  logic            [TMR_COPIES-1:0]                  i_rst_tmr_n,
+    input  timebase_t                                         i_timebase,
+    // Only the window settings and the search late bound are captured here.
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  config_t                                           i_config,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  logic                                              i_trigger_valid,
+    input  trigger_t                                          i_trigger,
+    input  logic                                              i_ec0,
+    // index lookups
+    output logic            [ QUADRANTS-1:0]                  o_lookup_request,
+    output logic            [ QUADRANTS-1:0][      TAG_W-1:0] o_lookup_tag,
+    input  logic            [ QUADRANTS-1:0]                  i_lookup_done,
+    input  index_response_t [ QUADRANTS-1:0]                  i_lookup_response,
+    // ring state and reads
+    input  logic            [ QUADRANTS-1:0][ RING_PTR_W-1:0] i_write_pointer,
+    input  logic            [ QUADRANTS-1:0][ RING_PTR_W-1:0] i_retire_pointer,
+    input  logic            [ QUADRANTS-1:0][      TAG_W-1:0] i_retire_crossing,
+    output logic            [ QUADRANTS-1:0]                  o_read_valid,
+    output logic            [ QUADRANTS-1:0][RING_ADDR_W-1:0] o_read_address,
+    input  logic            [ QUADRANTS-1:0]                  i_read_ready,
+    input  logic            [ QUADRANTS-1:0]                  i_read_data_valid,
+    input  hit_codeword_t   [ QUADRANTS-1:0]                  i_read_data,
+    input  loss_range_t     [ QUADRANTS-1:0][LOSS_RANGES-1:0] i_drop_ranges,
+    input  logic            [ QUADRANTS-1:0]                  i_late_valid,
+    input  logic            [ QUADRANTS-1:0][      TAG_W-1:0] i_late_tag,
+    input  logic            [ QUADRANTS-1:0]                  i_ring_low,
+    output logic            [ QUADRANTS-1:0]                  o_hold_valid,
+    output logic            [ QUADRANTS-1:0][      TAG_W-1:0] o_hold_tag,
+    // event FIFO writes
+    output logic            [ QUADRANTS-1:0]                  o_event_valid,
+    output event_word_t     [ QUADRANTS-1:0]                  o_event_word,
+    input  logic            [ QUADRANTS-1:0]                  i_event_pop,
+    // trigger FIFO head
+    output trigger_head_t                                     o_head,
+    input  logic                                              i_head_pop,
+    output logic                                              o_busy,
+    output count_steps_t                                      o_count_steps
+);
+
+  // TRIGGER FIFO
+  logic          [ENGINE_READERS-1:0][TRIGGER_SLOT_W-1:0] engine_slot;
+  trigger_word_t [ENGINE_READERS-1:0]                     engine_word;
+  logic                                                   head_pop;
+  logic                                                   head_valid;
+  logic          [TRIGGER_SLOT_W-1:0]                     head_slot;
+  trigger_word_t                                          head_word;
+  logic          [ TRIGGER_PTR_W-1:0]                     fifo_write_pointer;
+  logic                                                   entry_write;
+  logic          [TRIGGER_SLOT_W-1:0]                     entry_slot;
+  logic                                                   overflow_trigger;
+  logic                                                   ec0_overflow;
+  logic                                                   entry_corrected;
+  logic                                                   entry_uncorrectable;
+  logic                                                   fifo_mismatch;
+
+  fv_trigger_fifo u_fifo (
+      .i_clk                (i_clk),
+      .i_rst_n              (i_rst_n),
+      .i_rst_tmr_n          (i_rst_tmr_n),
+      .i_tag                (i_timebase.tag),
+      .i_window_before      (i_config.window_before),
+      .i_window_after       (i_config.window_after),
+      .i_search_late_bound  (i_config.search_late_bound),
+      .i_trigger_valid      (i_trigger_valid),
+      .i_trigger            (i_trigger),
+      .i_ec0                (i_ec0),
+      .i_engine_slot        (engine_slot),
+      .o_engine_word        (engine_word),
+      .i_head_pop           (head_pop),
+      .o_head_valid         (head_valid),
+      .o_head_slot          (head_slot),
+      .o_head_word          (head_word),
+      .o_write_pointer      (fifo_write_pointer),
+      .i_ring_low           (i_ring_low),
+      .o_busy               (o_busy),
+      .o_entry_write        (entry_write),
+      .o_entry_slot         (entry_slot),
+      .o_overflow_trigger   (overflow_trigger),
+      .o_ec0_overflow       (ec0_overflow),
+      .o_entry_corrected    (entry_corrected),
+      .o_entry_uncorrectable(entry_uncorrectable),
+      .o_mismatch           (fifo_mismatch)
+  );
+
+  // HEAD
+  logic head_pop_expired;
+
+  fv_trigger_head u_head (
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .i_timebase   (i_timebase),
+      .i_valid      (head_valid),
+      .i_slot       (head_slot),
+      .i_word       (head_word),
+      .o_head       (o_head),
+      .i_head_pop   (i_head_pop),
+      .o_pop        (head_pop),
+      .o_pop_expired(head_pop_expired)
+  );
+
+  // QUADRANTS
+  loss_range_t [QUADRANTS-1:0][   LOSS_RANGES-1:0] late_ranges;
+  logic        [QUADRANTS-1:0]                     table_mismatch;
+  logic        [QUADRANTS-1:0]                     engine_mismatch;
+  logic        [QUADRANTS-1:0]                     marker_expired;
+  logic        [QUADRANTS-1:0][TRIGGER_SLOT_W-1:0] marker_slot;
+  logic        [QUADRANTS-1:0]                     hit_corrected;
+  logic        [QUADRANTS-1:0]                     hit_uncorrectable;
+
+  for (genvar q = 0; q < QUADRANTS; q++) begin : g_quadrant
+    fv_loss_table u_late_table (
+        .i_clk            (i_clk),
+        .i_rst_n          (i_rst_n),
+        .i_rst_tmr_n      (i_rst_tmr_n),
+        .i_tag            (i_timebase.tag),
+        .i_phase0         (i_timebase.phase0),
+        .i_retire_crossing(i_retire_crossing[q]),
+        .i_loss_valid     (i_late_valid[q]),
+        .i_loss_tag       (i_late_tag[q]),
+        .o_ranges         (late_ranges[q]),
+        .o_mismatch       (table_mismatch[q])
+    );
+
+    fv_quadrant_engine u_engine (
+        .i_clk               (i_clk),
+        .i_rst_n             (i_rst_n),
+        .i_rst_tmr_n         (i_rst_tmr_n),
+        .i_timebase          (i_timebase),
+        .i_fifo_write_pointer(fifo_write_pointer),
+        .o_fifo_slot         (engine_slot[q]),
+        .i_fifo_word         (engine_word[q]),
+        .o_lookup_request    (o_lookup_request[q]),
+        .o_lookup_tag        (o_lookup_tag[q]),
+        .i_lookup_done       (i_lookup_done[q]),
+        .i_lookup_response   (i_lookup_response[q]),
+        .i_write_pointer     (i_write_pointer[q]),
+        .i_retire_pointer    (i_retire_pointer[q]),
+        .o_read_valid        (o_read_valid[q]),
+        .o_read_address      (o_read_address[q]),
+        .i_read_ready        (i_read_ready[q]),
+        .i_read_data_valid   (i_read_data_valid[q]),
+        .i_read_data         (i_read_data[q]),
+        .i_drop_ranges       (i_drop_ranges[q]),
+        .i_late_ranges       (late_ranges[q]),
+        .o_hold_valid        (o_hold_valid[q]),
+        .o_hold_tag          (o_hold_tag[q]),
+        .o_event_valid       (o_event_valid[q]),
+        .o_event_word        (o_event_word[q]),
+        .i_event_pop         (i_event_pop[q]),
+        .o_marker_expired    (marker_expired[q]),
+        .o_marker_slot       (marker_slot[q]),
+        .o_hit_corrected     (hit_corrected[q]),
+        .o_hit_uncorrectable (hit_uncorrectable[q]),
+        .o_mismatch          (engine_mismatch[q])
+    );
+  end
+
+  // EXPIRED TRIGGERS
+  // A trigger is counted once when its entry leaves, if the entry or any engine reported it
+  // expired.
+  logic [TRIGGER_DEPTH-1:0] expired_seen_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      expired_seen_r <= '0;
+    end else begin
+      for (int q = 0; q < QUADRANTS; q++) begin
+        if (marker_expired[q]) begin
+          expired_seen_r[marker_slot[q]] <= 1'b1;
+        end
+      end
+      if (entry_write) begin
+        expired_seen_r[entry_slot] <= 1'b0;
+      end
+    end
+  end
+
+  // COUNT STEPS
+  count_steps_t count_steps_nxt;
+  count_steps_t count_steps_r;
+
+  always_comb begin
+    count_steps_nxt = '0;
+    count_steps_nxt[COUNT_TRIGGERS] = COUNT_STEP_W'(i_rst_n && i_trigger_valid);
+    count_steps_nxt[COUNT_OVERFLOW_TRIGGERS] = COUNT_STEP_W'(overflow_trigger);
+    count_steps_nxt[COUNT_EC0_OVERFLOW] = COUNT_STEP_W'(ec0_overflow);
+    count_steps_nxt[COUNT_ENTRY_CORRECTED] = COUNT_STEP_W'(entry_corrected);
+    count_steps_nxt[COUNT_ENTRY_UNCORRECTABLE] = COUNT_STEP_W'(entry_uncorrectable);
+    count_steps_nxt[COUNT_EXPIRED_TRIGGERS] = COUNT_STEP_W'(
+        head_pop && (head_pop_expired || expired_seen_r[o_head.slot]));
+    count_steps_nxt[COUNT_TMR_MATCHER] = COUNT_STEP_W'(
+        fifo_mismatch || (table_mismatch != '0) || (engine_mismatch != '0));
+    count_steps_nxt[COUNT_HIT_CORRECTED] = COUNT_STEP_W'($countones(hit_corrected));
+    count_steps_nxt[COUNT_HIT_UNCORRECTABLE] = COUNT_STEP_W'($countones(hit_uncorrectable));
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      count_steps_r <= '0;
+    end else begin
+      count_steps_r <= count_steps_nxt;
+    end
+  end
+
+  assign o_count_steps = count_steps_r;
+
+  // ASSERTIONS
+`ifndef SYNTHESIS
+  for (genvar q = 0; q < QUADRANTS; q++) begin : g_check
+    a_event_known :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) !$isunknown(o_event_valid[q]));
+  end
+
+  a_head_pop_known :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !$isunknown(i_head_pop));
+`endif
+
+endmodule
