@@ -60,10 +60,12 @@ level ``top:<name>``, unit benches ``<unit>:<name>``).
      - The BCID is ``BCID_now - age(T)`` for every source.
      - ``timing:trigger_bcid``
    * - R7
-     - Calibration on all 64 pixels of a quadrant: one ring write per cycle lets only
-       ``2 (D + L + 1)`` hits of a crossing be on time.
+     - Calibration on all 64 pixels of a quadrant: one ring write per cycle lets only a few tens
+       of hits of a crossing be on time.
      - documented limit
-     - Kept. The specification states the limit and the excess is flagged late.
+     - Kept. The first store of a crossing's hits comes ``D`` crossings after it, so the limit
+       is ``2 (L + 1)``, 18 at ``L`` 8, which the specification states. The excess is flagged
+       late.
      - not yet written (top-level calibration test)
    * - R8
      - More than about 17 back-to-back L1As at 1,280 Mb/s fill the ring with held data before the

@@ -86,8 +86,9 @@ readout delay ``D`` is 3. A hit of crossing ``x`` is on time if it is stored by 
 ``x + D + L``, where ``L`` is the late bound (register ``LATE_BOUND``). At the start of crossing
 ``t`` every hit of crossing ``t - D - L - 1`` still waiting is late. A late hit is discarded, counted
 in the late-hit counter and its crossing is entered in the quadrant's late-loss table. Each quadrant
-stores at most one hit per cycle, so at most ``2 (D + L + 1)`` hits of one crossing in one quadrant
-are on time (24 at ``L = 8``). A calibration pulse on more pixels of a quadrant than that loses the
+stores at most one hit per cycle and the first store of a crossing's hits comes ``D`` crossings
+after it, so at most ``2 (L + 1)`` hits of one crossing in one quadrant are on time (18 at
+``L = 8``). A calibration pulse on more pixels of a quadrant than that loses the
 rest as late hits, and their frames carry the late flag.
 
 A quadrant's ring holds 1,024 hits. When it is full, a new hit is dropped, counted in the
@@ -374,7 +375,7 @@ Quantity                                    Value
 readout delay ``D``                         3 crossings
 retention ``R``                             ``LATENCY + before + after + L_search + D + 2``
 expiry age                                  960 crossings
-on-time hits per quadrant and crossing      ``2 (D + L + 1)``
+on-time hits per quadrant and crossing      ``2 (L + 1)``
 busy on pending triggers                    24 of 32
 busy on ring space                          free entries below ``RING_BUSY_FREE``
 sync burst                                  16 words
