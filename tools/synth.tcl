@@ -1,0 +1,95 @@
+if {[llength $argv] != 4} {
+  puts "usage: synth.tcl TOP FILE_LIST SDC OUTPUT_DIR"
+  exit 2
+}
+lassign $argv top file_list sdc output_dir
+file mkdir $output_dir
+
+set pdk $::env(PDK_ROOT)/ihp-sg13g2/libs.ref
+set corner slow_1p08V_125C
+set macros {RM_IHPSG13_1P_512x64_c2_bm_bist RM_IHPSG13_1P_1024x16_c2_bm_bist}
+
+# FILE LIST
+# Paths count from the repository root, and -f nests another list.
+proc read_file_list {path} {
+  set channel [open $path r]
+  set words [regexp -all -inline {\S+} [read $channel]]
+  close $channel
+  set files {}
+  for {set i 0} {$i < [llength $words]} {incr i} {
+    set word [lindex $words $i]
+    if {$word eq "-f"} {
+      incr i
+      lappend files {*}[read_file_list [lindex $words $i]]
+    } else {
+      lappend files $word
+    }
+  }
+  return $files
+}
+
+# LIBRARIES
+# Standard cells first, as the first Liberty file sets the units.
+read_liberty $pdk/sg13g2_stdcell/lib/sg13g2_stdcell_$corner.lib
+foreach macro $macros {
+  read_liberty $pdk/sg13g2_sram/lib/${macro}_$corner.lib
+}
+read_lef -tech $pdk/sg13g2_stdcell/lef/sg13g2_tech.lef
+read_lef $pdk/sg13g2_stdcell/lef/sg13g2_stdcell.lef
+foreach macro $macros {
+  read_lef $pdk/sg13g2_sram/lef/$macro.lef
+}
+
+# DESIGN
+if {[info exists ::env(SYNTH_THREADS)]} {
+  set_thread_count $::env(SYNTH_THREADS)
+}
+set_design_rules -same_polarity
+set_reset_inputs i_rst_n
+read_rtl -top $top {*}[read_file_list $file_list]
+read_sdc $sdc
+synthesize -stages $output_dir/stages
+
+# REPORTS
+report_results > $output_dir/results.txt
+report_cell_usage > $output_dir/cells.txt
+report_checks -path_count 4 > $output_dir/timing.txt
+report_estimate > $output_dir/estimate.txt
+write_netlist $output_dir/$top.v
+write_register_record $output_dir/registers.tsv
+
+# TRIPLICATED COPIES
+# A copy of a triplicated register or reset chain that was joined with another defeats the vote.
+# Constant or unread bits may go in all copies alike.
+set channel [open $output_dir/registers.tsv r]
+set copies 0
+set removed 0
+set joined {}
+foreach line [split [read $channel] "\n"] {
+  set fields [split $line "\t"]
+  if {[string index $line 0] eq "#" || [llength $fields] < 2} continue
+  lassign $fields source fate
+  if {![regexp {\.(copy_r|chain_r)\[} $source]} continue
+  incr copies
+  switch -- $fate {
+    kept {}
+    removed {incr removed}
+    default {lappend joined "$source $fate [lindex $fields 5]"}
+  }
+}
+close $channel
+
+set summary "triplicated bits: $copies, removed: $removed, joined: [llength $joined]"
+set channel [open $output_dir/copies.txt w]
+puts $channel $summary
+foreach entry $joined {
+  puts $channel $entry
+}
+close $channel
+
+report_results
+puts $summary
+if {$copies == 0 || [llength $joined] > 0} {
+  puts "ERROR: triplicated copies missing or joined, see $output_dir/copies.txt"
+  exit 1
+}
