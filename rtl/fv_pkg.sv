@@ -7,7 +7,6 @@ package fv_pkg;
   localparam int PIXELS = COLUMNS * ROWS;
   localparam int QUADRANTS = 4;
   localparam int COLUMNS_PER_QUADRANT = COLUMNS / QUADRANTS;
-  localparam int PIXELS_PER_QUADRANT = PIXELS / QUADRANTS;
   localparam int COLUMN_W = 4;
   localparam int ROW_W = 4;
   localparam int QUADRANT_W = 2;
@@ -61,7 +60,6 @@ package fv_pkg;
   // TRIGGER FIFO
   localparam int TRIGGER_DEPTH = 32;
   localparam int TRIGGER_SLOT_W = 5;
-  localparam int TRIGGER_OCCUPANCY_W = TRIGGER_SLOT_W + 1;
   localparam int BUSY_OCCUPANCY = 24;
   localparam int TRIGGER_DATA_W = 64;
   localparam int TRIGGER_CODE_W = 8;

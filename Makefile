@@ -1,0 +1,176 @@
+SHELL := bash
+.SHELLFLAGS := -eu -o pipefail -c
+.DEFAULT_GOAL := all
+MAKEFLAGS += --no-print-directory
+
+BUILD := build
+JOBS ?= $(shell nproc)
+
+include tools/flow.mk
+
+# DESIGN
+TOP ?= fv_roc_top
+TOPS ?= $(TOP)
+SYNTH_LIST := rtl/fv_roc.f
+SIM_LIST := rtl/fv_roc_sim.f
+SDC := syn/fv_roc.sdc
+LINT_WAIVERS := rtl/lint_waivers.vlt
+
+VERILATOR ?= verilator
+SLANG ?= slang
+RUMUR ?= rumur
+CXX ?= g++
+
+# C++ parts of testbenches may include the register header.
+TB_INCLUDE_DIRS := $(CURDIR)/sw
+
+# Models compile at -O1, which halves the build of the large testbenches, and the runtime at -O2.
+# Never add -march=native, which miscompiles on some hosts. The runtime objects are the same in
+# every test, so a compiler cache builds them once.
+OBJCACHE := $(shell command -v ccache 2> /dev/null)
+export CCACHE_DIR ?= $(CURDIR)/$(BUILD)/ccache
+export CCACHE_NOHASHDIR := 1
+export CCACHE_SLOPPINESS := pch_defines,time_macros,include_file_mtime,include_file_ctime
+VERILATOR_TB_FLAGS := --binary --timing --assert -Wno-fatal --build-jobs $(JOBS) \
+  -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O1 OPT_GLOBAL=-O2 OBJCACHE=$(OBJCACHE)" \
+  $(addprefix -CFLAGS -I,$(TB_INCLUDE_DIRS))
+TEST_TIMEOUT ?= 600
+SIM4_SEED ?= 1
+
+.PHONY: all lint test elab synth equiv model mutants tools-present clean FORCE
+all: lint test elab
+
+tools-present:
+	@for tool in $(VERILATOR) $(SLANG) $(FLOW_TOOLS); do \
+	  command -v $$tool > /dev/null || { echo "missing tool: $$tool"; exit 1; }; \
+	done
+	@test -n "$${PDK_ROOT:-}" -a -d "$${PDK_ROOT:-/nonexistent}/ihp-sg13g2" || \
+	  { echo "PDK_ROOT does not hold ihp-sg13g2"; exit 1; }
+
+# LINT
+# Both builds are linted: simulation with the SRAM models, synthesis with the macros.
+lint: tools-present
+	@status=0; \
+	for top in $(TOPS); do \
+	  echo "lint $$top: simulation build"; \
+	  $(VERILATOR) --lint-only -Wall $(LINT_WAIVERS) -f $(SIM_LIST) --top-module $$top || status=1; \
+	  $(SLANG) -q -f $(SIM_LIST) --top $$top || status=1; \
+	  echo "lint $$top: synthesis build"; \
+	  $(VERILATOR) --lint-only -Wall -DSYNTHESIS -DFUNCTIONAL $(LINT_WAIVERS) \
+	    -f $(SYNTH_LIST) $(addprefix -v ,$(MACRO_MODELS)) --top-module $$top || status=1; \
+	  $(SLANG) -q -DSYNTHESIS -f $(SYNTH_LIST) $(addprefix -v ,$(MACRO_MODELS)) \
+	    --top $$top || status=1; \
+	done; \
+	if [ $$status -ne 0 ]; then echo "lint failed: $(TOPS)"; exit 1; fi; \
+	echo "lint clean: $(TOPS)"
+
+# ELABORATION
+elab: tools-present
+	@status=0; \
+	for top in $(TOPS); do \
+	  echo "elab $$top"; \
+	  $(call elab_command,$$top,$(SYNTH_LIST)) || status=1; \
+	done; \
+	if [ $$status -ne 0 ]; then echo "elab failed: $(TOPS)"; exit 1; fi; \
+	echo "elab clean: $(TOPS)"
+
+# SYNTHESIS
+# Full-size synthesis at the slow corner. It fails if a copy of a triplicated register was joined.
+synth: tools-present
+	$(call synth_command,$(TOP),$(SYNTH_LIST),$(SDC),$(BUILD)/synth)
+
+# The synthesized netlist is proved equal to the RTL.
+equiv: synth
+	$(call equiv_command,$(TOP),$(SYNTH_LIST),$(BUILD)/synth,$(BUILD)/equiv)
+
+# TESTS
+# A unit test is dv/unit/UNIT/tb_NAME.f, the file list of its sources, testbench last, with top
+# module tb_NAME. It runs under Verilator and again under the four-state simulator. Every run
+# leaves a result line, and a run that fails to build or times out counts as failed.
+UNIT_TESTS := $(patsubst dv/unit/%.f,%,$(sort $(wildcard dv/unit/*/tb_*.f)))
+TEST_RESULTS := \
+  $(UNIT_TESTS:%=$(BUILD)/unit/%/verilator.result) \
+  $(UNIT_TESTS:%=$(BUILD)/unit/%/sim4.result) \
+  $(BUILD)/model/test_model.result
+
+# Result words: PASS, FAIL (the test failed), BUILD (it did not build), TIMEOUT.
+define record_run
+status=0; timeout $(TEST_TIMEOUT) $(2) > $(@D)/$(3).log 2>&1 || status=$$?; \
+if [ $$status -eq 0 ]; then \
+  echo "PASS $(1)" > $@; \
+elif [ $$status -eq 124 ]; then \
+  echo "TIMEOUT $(1) (after $(TEST_TIMEOUT) s, see $(@D)/$(3).log)" > $@; \
+else \
+  echo "FAIL $(1) (exit $$status, see $(@D)/$(3).log)" > $@; \
+fi; \
+grep -E '^[0-9]+ passed, [0-9]+ failed' $(@D)/$(3).log | tail -1 | sed 's|^|  $(1): |' || true
+endef
+
+$(BUILD)/unit/%/verilator.result: FORCE
+	@mkdir -p $(@D)
+	@if $(VERILATOR) $(VERILATOR_TB_FLAGS) --Mdir $(@D)/verilator -f dv/unit/$*.f \
+	    --top-module $(notdir $*) -o $(notdir $*) > $(@D)/verilator_build.log 2>&1; then \
+	  $(call record_run,$* verilator,$(@D)/verilator/$(notdir $*),verilator_run); \
+	else \
+	  echo "BUILD $* verilator (see $(@D)/verilator_build.log)" > $@; \
+	fi
+
+$(BUILD)/unit/%/sim4.result: FORCE
+	@mkdir -p $(@D)
+	@$(call record_run,$* four-state,$(call sim4_command,dv/unit/$*.f,$(notdir $*),$(SIM4_SEED)),sim4_run)
+
+$(BUILD)/model/test_model.result: FORCE
+	@mkdir -p $(@D)
+	@if $(CXX) -O2 -std=c++17 -Wall -o $(@D)/test_model dv/model/*.cpp \
+	    > $(@D)/build.log 2>&1; then \
+	  $(call record_run,model/test_model,$(@D)/test_model,run); \
+	else \
+	  echo "BUILD model/test_model (see $(@D)/build.log)" > $@; \
+	fi
+
+test: tools-present
+	@rm -f $(TEST_RESULTS) $(BUILD)/test_summary.txt
+	@$(MAKE) -j $(JOBS) $(TEST_RESULTS)
+	@cat $(TEST_RESULTS) | grep -v '^PASS' || true
+	@passed=$$(cat $(TEST_RESULTS) | grep -c '^PASS' || true); \
+	failed=$$(cat $(TEST_RESULTS) | grep -c -v '^PASS' || true); \
+	echo "$$passed passed, $$failed failed" | tee $(BUILD)/test_summary.txt; \
+	test "$$failed" -eq 0
+
+# PROTOCOL MODELS
+# Each Murphi model in dv/protocol is compiled to a checker and run to completion. A state with
+# no rule enabled is a deadlock. The final state of a model keeps an empty rule enabled.
+MODELS := $(basename $(notdir $(wildcard dv/protocol/*.m)))
+
+$(BUILD)/protocol/%.result: dv/protocol/%.m FORCE
+	@mkdir -p $(@D)
+	@if $(RUMUR) --deadlock-detection stuck --output $(@D)/$*.c $< > $(@D)/$*.rumur.log 2>&1 && \
+	    cc -O2 -mcx16 -o $(@D)/$* $(@D)/$*.c -lpthread > $(@D)/$*.cc.log 2>&1; then \
+	  if timeout 900 $(@D)/$* > $(@D)/$*.log 2>&1; then \
+	    echo "PASS $*" > $@; \
+	  else \
+	    echo "FAIL $* (see $(@D)/$*.log)" > $@; \
+	  fi; \
+	else \
+	  echo "FAIL $* (build)" > $@; \
+	fi; \
+	grep -E 'No error found|error\(s\) found|[0-9]+ states, ' $(@D)/$*.log | sed 's|^[[:space:]]*|  $*: |' || true
+
+model:
+	@command -v $(RUMUR) > /dev/null || { echo "missing tool: $(RUMUR)"; exit 1; }
+	@rm -f $(MODELS:%=$(BUILD)/protocol/%.result)
+	@$(MAKE) $(MODELS:%=$(BUILD)/protocol/%.result)
+	@cat $(MODELS:%=$(BUILD)/protocol/%.result)
+	@passed=$$(cat $(MODELS:%=$(BUILD)/protocol/%.result) | grep -c '^PASS' || true); \
+	failed=$$(cat $(MODELS:%=$(BUILD)/protocol/%.result) | grep -c '^FAIL' || true); \
+	echo "$$passed passed, $$failed failed"; \
+	test "$$failed" -eq 0 -a "$$passed" -gt 0
+
+# MUTANTS
+mutants:
+	dv/mutants/run.sh all
+
+clean:
+	rm -rf $(BUILD)
+
+FORCE:

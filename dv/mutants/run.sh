@@ -1,0 +1,85 @@
+#!/usr/bin/env bash
+set -euo pipefail
+
+root="$(cd "$(dirname "$0")/../.." && pwd)"
+table="${MUTANT_TABLE:-$root/dv/mutants/mutants.tsv}"
+work="$root/build/mutants"
+timeout_seconds="${MUTANT_TIMEOUT:-900}"
+
+if [ $# -eq 0 ]; then
+  echo "usage: $0 all | ID..." >&2
+  exit 2
+fi
+if [ ! -f "$table" ]; then
+  echo "no mutant table: $table" >&2
+  exit 1
+fi
+mkdir -p "$work"
+results="$work/results.tsv"
+: > "$results"
+
+# One mutant: copy the tree, change one line, run the named test in the copy.
+run_one() {
+  local id="$1" file="$2" line="$3" old="$4" new="$5" test="$6" waiver="$7"
+  local copy="$work/$id"
+  local verdict
+
+  rm -rf "$copy"
+  mkdir -p "$copy"
+  tar -C "$root" --exclude=./build --exclude=./.git -cf - . | tar -C "$copy" -xf -
+
+  # the line must still read as drawn
+  if ! OLD="$old" NEW="$new" awk -v target="$line" '
+      NR == target { if ($0 != ENVIRON["OLD"]) { missing = 1 } else { $0 = ENVIRON["NEW"] } }
+      { print }
+      END { exit missing ? 3 : 0 }' "$root/$file" > "$copy/$file"; then
+    verdict="stale"
+  elif [ "$test" = "-" ]; then
+    verdict="no-test"
+  else
+    rm -f "$copy/build/$test.result"
+    make -C "$copy" TEST_TIMEOUT="$timeout_seconds" "build/$test.result" > "$copy/make.log" 2>&1 || true
+    case "$(cut -d' ' -f1 "$copy/build/$test.result" 2> /dev/null || echo BUILD)" in
+      PASS) verdict="survived" ;;
+      FAIL) verdict="killed" ;;
+      TIMEOUT) verdict="timeout" ;;
+      *) verdict="build-error" ;;
+    esac
+  fi
+
+  if [ "$verdict" = "survived" ] && [ "$waiver" != "-" ] && [ -n "$waiver" ]; then
+    verdict="waived"
+  fi
+  printf '%s\t%s\t%s\t%s\n' "$id" "$verdict" "$test" "$file:$line" | tee -a "$results"
+}
+
+# Mutants run side by side, each in its own copy.
+jobs="${MUTANT_JOBS:-$(nproc)}"
+selected=0
+while IFS=$'\t' read -r id unit file line class operator old new test waiver; do
+  case "$id" in
+    '#'* | id | '') continue ;;
+  esac
+  if [ "$1" != "all" ] && ! printf '%s\n' "$@" | grep -qx -- "$id"; then
+    continue
+  fi
+  selected=$((selected + 1))
+  while [ "$(jobs -rp | wc -l)" -ge "$jobs" ]; do
+    wait -n || true
+  done
+  run_one "$id" "$file" "$line" "$old" "$new" "$test" "${waiver:--}" &
+done < "$table"
+wait
+
+if [ "$selected" -eq 0 ]; then
+  echo "no mutant selected" >&2
+  exit 1
+fi
+
+killed=$(awk -F'\t' '$2 == "killed"' "$results" | wc -l)
+survived=$(awk -F'\t' '$2 == "survived"' "$results" | wc -l)
+waived=$(awk -F'\t' '$2 == "waived"' "$results" | wc -l)
+other=$((selected - killed - survived - waived))
+echo "$killed killed, $survived survived, $waived waived, $other not run (build error, timeout, stale or no test)"
+echo "$killed passed, $((survived + other)) failed"
+[ "$survived" -eq 0 ] && [ "$other" -eq 0 ]

@@ -1,0 +1,7 @@
+`verilator_config
+
+// The package holds the constants of every unit, and no single build reads them all.
+lint_off -rule UNUSEDPARAM -file "*/fv_pkg.sv"
+
+// The SRAM macro models come with the PDK and are read only for their ports.
+lint_off -file "*/sg13g2_sram/verilog/*"
