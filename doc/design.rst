@@ -268,12 +268,13 @@ Each quadrant's ``fv_event_fifo`` holds 32 words of 55 bits in ``fv_ram_flop`` w
 pointers. It drops a write into a full FIFO to keep its pointers consistent, and an assertion
 reports it, since the engine credits rule it out.
 
-``fv_event_reader`` reads one event from quadrant 0 to 3. It copies the word at the FIFO head into
-``fetch_word_r``, decodes it in the next cycle and decides there whether the word leaves. A hit
-goes to ``hit_r`` for the framer, and an end marker with the expected slot ends the quadrant. An
-older marker is discarded and a newer one is left in place, and both set the slot-mismatch bit. An
-uncorrectable word is discarded with the hit-error bit. The reader takes one FIFO word every two
-cycles. After a link reset in mid-frame it drains the rest of the event without passing hits.
+``fv_event_reader`` reads one event from quadrant 0 to 3. Each FIFO keeps its oldest word in
+``head_r``, and the reader decodes that word and decides in the same cycle whether it leaves, so it
+can take one word per cycle. A hit is encoded again and held in ``hit_r`` as a 55-bit event word
+until the framer has sent it, and an end marker with the expected slot ends the quadrant. An older
+marker is discarded and a newer one is left in place, and both set the slot-mismatch bit. An
+uncorrectable word is discarded with the hit-error bit. After a link reset in mid-frame the reader
+drains the rest of the event without passing hits.
 
 ``fv_framer`` keeps its sequencer in one triplicated register of 69 bits, which holds the frame
 state, the sync burst and idle counts, the pacing count, the rate of the frame, the record
@@ -284,6 +285,17 @@ frame per trigger, continuing from L1ID 0 with the count after EC0. The pop is r
 ``pop_hold`` keeps the popped head from being taken again while the head register catches up. The
 CRC is advanced over a 16-bit word in one cycle by ``fv_crc16`` and is seeded in the idle state.
 The link word is registered in ``link_word_r``.
+
+The framer decodes ``hit_r`` while it forms the three hit words, so a single error in the held
+word never reaches the link. A double error found before the first word drops the hit. Two fill
+words go out in its place, the hit is taken in the second slot and the trailer carries the
+hit-error bit. A double error found at the last word can no longer drop the hit and only sets the
+hit-error bit. A held word that decodes as an end marker is treated as a double error. The
+hit-error bit of the held hits is kept over a link reset, so the resent frame carries it.
+
+The expired bit of the trailer comes from the end markers alone. The expired bit of the head is
+not used, because a quadrant that finished its search before the entry aged out has already sent
+its hits.
 
 Configuration and status
 ------------------------
@@ -322,8 +334,10 @@ The clock period is 12.5 ns. We keep the logic between registers short in each u
   their state logic. ``fv_hit_filter`` checks, filters and re-encodes in the cycle after
   ``data_r``. ``o_read_ready`` is formed in the same cycle from the collector's write register and
   the ring pointers, and reaches the engine's search state without a register between.
-* Builder. The reader registers the FIFO word before decoding it and the hit before the framer
-  uses it. The CRC covers one word per cycle, and the link word is registered.
+* Builder. The reader decodes the FIFO head register and encodes the hit again before
+  ``hit_r``. The framer decodes ``hit_r`` in front of the link word and CRC registers. The take
+  of a dropped hit waits for the next slot, which keeps that decoder off the pop path of the
+  reader and the FIFOs. The CRC covers one word per cycle, and the link word is registered.
 * Configuration. Counter steps are registered in each unit, added across units in ``fv_roc_top``
   and registered again on entry to ``fv_status_counters``.
 
@@ -342,7 +356,7 @@ index, 4         ``fv_crossing_index``  1,024 x 16  ``RM_IHPSG13_1P_1024x16_c2_b
 trigger FIFO, 1  ``fv_trigger_fifo``    32 x 72     flops, 6 read and 2 write ports,
                  ``u_entries``                      ``entry_r``, ``head_r``, ``sweep_word_r``
 event FIFO, 4    ``fv_event_fifo``      32 x 55     flops, 1 read and 1 write port,
-                 ``u_storage``                      ``fetch_word_r`` in ``fv_event_reader``
+                 ``u_storage``                      ``head_r`` in ``fv_event_fifo``
 column FIFO, 16  ``fv_column_fifo``     4 x 39      flops, 4 read and 1 write port,
                  ``u_storage``                      ``merge_hit_r`` in the collector
 ===============  =====================  ==========  =========================================
@@ -371,7 +385,7 @@ drop ranges, late reporter book       none                        ``fv_ring_drop
                                                                   ``fv_late_reporter``
 data in flight                        none                        pixel latches, column bus,
                                                                   merge and hit registers,
-                                                                  reader hit, link word, CRC
+                                                                  link word, CRC
 statistics                            none                        counters, sticky bits,
                                                                   lost-hit counters
 ====================================  ==========================  ==========================
@@ -412,8 +426,9 @@ index          11 + 5  ``fv_crossing_index``      ``fv_crossing_index``   index 
 trigger entry  64 + 8  ``fv_trigger_fifo``        sweep,                  entry error in all
                        (entry and sweep)          ``fv_trigger_head``,    markers, one flagged
                                                   ``fv_quadrant_engine``  frame
-event word     48 + 7  ``fv_hit_filter``          ``fv_event_reader``     word discarded,
-                                                                          hit-error bit
+event word     48 + 7  ``fv_hit_filter``,         ``fv_event_reader``,    word or held hit
+                       ``fv_event_reader`` (held  ``fv_framer`` (held     discarded, hit-error
+                       hit)                       hit)                    bit
 =============  ======  =========================  ======================  ======================
 
 All checkers correct a single error. Only the sweep writes a corrected trigger entry back, and
@@ -475,8 +490,9 @@ Counter                                 Source                       Step
 ======================================  ===========================  ==============================
 hit corrected, uncorrectable            ``fv_hit_filter``, four      ring word returned to a search
 index corrected, uncorrectable          ``fv_crossing_index``, four  response for a written entry
-event word corrected, uncorrectable     ``fv_event_reader``          word leaving an event FIFO,
-                                                                     drained words included
+event word corrected, uncorrectable     ``fv_event_reader``,         word leaving an event FIFO,
+                                        ``fv_framer``                drained words included, and
+                                                                     held hit leaving the framer
 trigger entry corrected, uncorrectable  ``fv_trigger_fifo`` sweep    visit, an uncorrectable entry
                                                                      once per filling
 command corrected, error, reserved      ``fv_timing``                decode cycle
@@ -513,12 +529,9 @@ Open points
 * ``engine_expired`` in ``fv_matcher_pkg`` gives up a search once the hold (``T - 7 + D``) is 960
   old, that is at an ``age(T)`` of 956, four crossings before the expiry age in the interface
   specification (section Triggers).
-* The framer takes ``expired`` from the head when the trailer goes out, and the sweep sets it at
-  age 960 whether or not the search has finished. A frame whose quadrants were all searched in
-  time but whose trailer leaves after age 960 is therefore flagged expired.
 * The index-error bit is also set for unwritten index entries and reversed ranges, where the
   interface specification (section Link) names only uncorrectable entries.
-* An uncorrectable event word sets the hit-error bit but not the quadrant bit in trailer status
-  bits 15:12.
+* An uncorrectable event word or held hit sets the hit-error bit but not the quadrant bit in
+  trailer status bits 15:12.
 * The drop table is in plain flops, while the late-loss table, which carries the same kind of
   information, is triplicated.

@@ -154,11 +154,14 @@ then numbered on from the first restart, so their L1IDs are wrong, and the flag 
 Triggers expire so that no search can alias across the tag wrap. The trigger FIFO marks every
 pending trigger expired at the age of 960 crossings, and a quadrant that has not finished its search
 of a trigger by the age of 956 crossings gives it up (its hold covers the widest window, 7 crossings
-before ``T``, plus ``D``). The quadrants that gave up, or had not started, report the expired flag
-and none of their hits. A quadrant that finished its search in time reports its hits without the
-flag, even when the trailer leaves later. A trigger whose data were retired before its search (for
-example after a latency increase), or whose window reaches back before the last reset, is also
-expired. An empty window that lost nothing is not expired.
+before ``T``, plus ``D``). A quadrant that finished its search in time reports its hits without the
+flag, even when the trailer leaves later. A quadrant whose data were retired before its search, in
+part or in whole (for example after a latency increase), or whose window reaches back before the
+last reset, also reports the flag. A quadrant with the expired flag may still deliver the hits it
+found before it stopped, and these are hits of the window like any other. An empty window that
+lost nothing is not expired. The trailer's expired bit is the OR of the quadrants' flags, and the
+expired-trigger counter steps once for every trigger that any quadrant or the trigger FIFO found
+expired.
 
 While a quadrant holds a trigger, retirement does not pass the first crossing that the trigger
 can need. A hold older than 960 crossings stops retirement at the age of 960 instead, so the data
@@ -261,6 +264,12 @@ Bit    Name              Set when
 
 The loss tables may over-cover: a frame may carry the dropped or late flag although none of its hits
 was lost. They never under-cover.
+
+A hit held in the builder for the link is checked once more as it is sent. A single error is
+corrected and counted as an event word corrected. A double error found before the hit's first word
+drops the hit, and one found later sends it, and both set the hit-error bit and count an event
+word uncorrectable. Hit errors found in the builder set no quadrant bit. A frame resent after a
+link reset carries every status bit gathered for its event, with the link-reset bit.
 
 **Link reset.** Outside a frame, a link reset starts a sync burst. A link reset during a sync burst
 restarts the burst. In mid-frame the frame is cut off at once and the sync burst is sent. The rest

@@ -34,8 +34,10 @@ module fv_event_builder (
   logic                              reader_done;
   logic         [        LINK_W-1:0] reader_status;
   logic                              hit_valid;
-  logic         [         HIT_W-1:0] hit;
+  event_word_t                       hit;
   logic                              hit_take;
+  logic                              hit_corrected;
+  logic                              hit_uncorrectable;
   logic                              event_corrected;
   logic                              event_uncorrectable;
   logic                              slot_mismatch;
@@ -102,33 +104,37 @@ module fv_event_builder (
   assign link_reset = i_link_reset && i_rst_n;
 
   fv_framer u_framer (
-      .i_clk           (i_clk),
-      .i_rst_n         (i_rst_n),
-      .i_rst_tmr_n     (i_rst_tmr_n),
-      .i_rate          (i_config.rate),
-      .i_head          (i_head),
-      .o_head_pop      (o_head_pop),
-      .i_link_reset    (link_reset),
-      .o_reader_start  (reader_start),
-      .o_reader_slot   (reader_slot),
-      .o_reader_drain  (reader_drain),
-      .o_reader_release(reader_release),
-      .i_hit_valid     (hit_valid),
-      .i_hit           (hit),
-      .o_hit_take      (hit_take),
-      .i_reader_done   (reader_done),
-      .i_reader_status (reader_status),
-      .o_link_word     (o_link_word),
-      .o_link_valid    (o_link_valid),
-      .o_frame_sent    (frame_sent),
-      .o_mismatch      (framer_mismatch)
+      .i_clk              (i_clk),
+      .i_rst_n            (i_rst_n),
+      .i_rst_tmr_n        (i_rst_tmr_n),
+      .i_rate             (i_config.rate),
+      .i_head             (i_head),
+      .o_head_pop         (o_head_pop),
+      .i_link_reset       (link_reset),
+      .o_reader_start     (reader_start),
+      .o_reader_slot      (reader_slot),
+      .o_reader_drain     (reader_drain),
+      .o_reader_release   (reader_release),
+      .i_hit_valid        (hit_valid),
+      .i_hit              (hit),
+      .o_hit_take         (hit_take),
+      .o_hit_corrected    (hit_corrected),
+      .o_hit_uncorrectable(hit_uncorrectable),
+      .i_reader_done      (reader_done),
+      .i_reader_status    (reader_status),
+      .o_link_word        (o_link_word),
+      .o_link_valid       (o_link_valid),
+      .o_frame_sent       (frame_sent),
+      .o_mismatch         (framer_mismatch)
   );
 
   // COUNTER STEPS
   always_comb begin
     count_steps_nxt = '0;
-    count_steps_nxt[COUNT_EVENT_CORRECTED] = COUNT_STEP_W'(event_corrected);
-    count_steps_nxt[COUNT_EVENT_UNCORRECTABLE] = COUNT_STEP_W'(event_uncorrectable);
+    count_steps_nxt[COUNT_EVENT_CORRECTED] =
+        COUNT_STEP_W'(event_corrected) + COUNT_STEP_W'(hit_corrected);
+    count_steps_nxt[COUNT_EVENT_UNCORRECTABLE] =
+        COUNT_STEP_W'(event_uncorrectable) + COUNT_STEP_W'(hit_uncorrectable);
     count_steps_nxt[COUNT_SLOT_MISMATCH] = COUNT_STEP_W'(slot_mismatch);
     count_steps_nxt[COUNT_FRAMES] = COUNT_STEP_W'(frame_sent);
     count_steps_nxt[COUNT_LINK_RESETS] = COUNT_STEP_W'(link_reset);

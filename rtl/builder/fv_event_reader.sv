@@ -12,9 +12,9 @@ module fv_event_reader (
     input  logic                [     fv_pkg::QUADRANTS-1:0] i_empty,
     input  fv_pkg::event_word_t [     fv_pkg::QUADRANTS-1:0] i_head,
     output logic                [     fv_pkg::QUADRANTS-1:0] o_pop,
-    // hit held for the framer
+    // hit held for the framer, as an event codeword
     output logic                                             o_hit_valid,
-    output logic                [         fv_pkg::HIT_W-1:0] o_hit,
+    output fv_pkg::event_word_t                              o_hit,
     input  logic                                             i_hit_take,
     // event result
     output logic                                             o_done,
@@ -54,7 +54,8 @@ module fv_event_reader (
   control_t                         control_nxt;
   event_word_t                      entry;
   logic                             present;
-  logic        [         HIT_W-1:0] hit_r;
+  event_word_t                      hit_r  /* verilator public_flat_rw */;
+  logic        [  EVENT_CODE_W-1:0] hit_code;
   logic        [        LINK_W-1:0] status_r;
   logic        [        LINK_W-1:0] status_nxt;
 
@@ -164,9 +165,19 @@ module fv_event_reader (
   assign o_status = status_r;
 
   // HIT REGISTER
+  // The hit is held as a new codeword of the corrected word. Holding the FIFO word as read would
+  // let an error already corrected here add up with an upset in the hold.
+  fv_secded_enc #(
+      .DATA_W(EVENT_DATA_W)
+  ) u_hit_code (
+      .i_data(data),
+      .o_code(hit_code)
+  );
+
   always_ff @(posedge i_clk) begin
     if (load_hit) begin
-      hit_r <= data.payload;
+      hit_r.data <= data;
+      hit_r.code <= hit_code;
     end
   end
 

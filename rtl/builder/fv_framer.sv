@@ -4,8 +4,10 @@ module fv_framer (
     input  logic                                               i_rst_n,
     input  logic                  [    fv_pkg::TMR_COPIES-1:0] i_rst_tmr_n,
     input  logic                  [        fv_pkg::RATE_W-1:0] i_rate,
-    // trigger FIFO head
+    // trigger FIFO head, whose expired bit is not used
+    /* verilator lint_off UNUSEDSIGNAL */
     input  fv_pkg::trigger_head_t                              i_head,
+    /* verilator lint_on UNUSEDSIGNAL */
     output logic                                               o_head_pop,
     input  logic                                               i_link_reset,
     // event reader
@@ -14,8 +16,10 @@ module fv_framer (
     output logic                                               o_reader_drain,
     output logic                                               o_reader_release,
     input  logic                                               i_hit_valid,
-    input  logic                  [         fv_pkg::HIT_W-1:0] i_hit,
+    input  fv_pkg::event_word_t                                i_hit,
     output logic                                               o_hit_take,
+    output logic                                               o_hit_corrected,
+    output logic                                               o_hit_uncorrectable,
     input  logic                                               i_reader_done,
     input  logic                  [        fv_pkg::LINK_W-1:0] i_reader_status,
     // link
@@ -30,7 +34,6 @@ module fv_framer (
   localparam int BURST_W = $clog2(SYNC_BURST);
   localparam int IDLE_W = $clog2(SYNC_SPACING);
   localparam int PACE_W = 2;
-  localparam int HIT_WORD_W = 2;
 
   typedef enum logic [2:0] {
     FRAME_SYNC      = 3'd0,
@@ -41,6 +44,13 @@ module fv_framer (
     FRAME_TRAILER_1 = 3'd5,
     FRAME_TRAILER_2 = 3'd6
   } frame_state_e;
+
+  typedef enum logic [1:0] {
+    HIT_FIRST  = 2'd0,
+    HIT_SECOND = 2'd1,
+    HIT_THIRD  = 2'd2,
+    HIT_DROP   = 2'd3
+  } hit_word_e;
 
   typedef enum logic [1:0] {
     HEAD_NONE    = 2'd0,
@@ -55,7 +65,7 @@ module fv_framer (
     logic [PACE_W-1:0]         pace;         // cycles to the next word slot
     logic [RATE_W-1:0]         rate;         // rate of the frame in progress
     logic                      link_valid;
-    logic [HIT_WORD_W-1:0]     hit_word;     // next word of the hit being sent
+    hit_word_e                 hit_word;     // next word of the hit being sent
     logic                      resend;       // frame was cut by a link reset
     head_state_e               head;
     logic                      after_ec0;
@@ -74,7 +84,7 @@ module fv_framer (
       pace: '0,
       rate: RATE_1280,
       link_valid: 1'b0,
-      hit_word: '0,
+      hit_word: HIT_FIRST,
       resend: 1'b0,
       head: HEAD_NONE,
       after_ec0: 1'b0,
@@ -141,13 +151,39 @@ module fv_framer (
       || (control_r.head == HEAD_RECORD);
   assign body_done = (control_r.head == HEAD_RECORD) || (i_reader_done && !i_hit_valid);
 
+  // HELD HIT CHECK
+  event_data_t             hit_data;
+  logic        [HIT_W-1:0] hit;
+  logic                    hit_corrected;
+  logic                    hit_uncorrectable;
+  logic                    hit_bad;
+  logic                    hit_dropped;
+  logic                    hit_sent;
+  logic                    hit_error_r;
+
+  fv_secded_dec #(
+      .DATA_W(EVENT_DATA_W)
+  ) u_hit_check (
+      .i_data         (i_hit.data),
+      .i_code         (i_hit.code),
+      .o_data         (hit_data),
+      .o_corrected    (hit_corrected),
+      .o_uncorrectable(hit_uncorrectable)
+  );
+
+  // A held word that decodes as an end marker has taken three or more flips.
+  assign hit_bad = hit_uncorrectable || hit_data.marker;
+  assign hit = hit_data.payload;
+
   // FRAME WORDS
   always_comb begin
     header_0 = {MARKER_HEADER, i_head.l1id};
     header_1 = {i_head.bcid, i_head.trigger_type, 1'b0, 1'b0};
     header_2 = {i_head.tag, i_head.window_before, i_head.window_after};
+    // The expired flag is taken from the end markers alone. A quadrant that finished its search
+    // before the entry aged out has sent its hits, and they stay unflagged.
     status = i_reader_status;
-    status[STATUS_EXPIRED] = i_reader_status[STATUS_EXPIRED] | i_head.expired;
+    status[STATUS_HIT_ERROR] = i_reader_status[STATUS_HIT_ERROR] | hit_error_r;
     status[STATUS_ENTRY_ERROR] = i_reader_status[STATUS_ENTRY_ERROR] | i_head.entry_error;
     if (control_r.head == HEAD_RECORD) begin
       header_0 = {MARKER_HEADER, control_r.record_l1id};
@@ -172,6 +208,8 @@ module fv_framer (
     o_reader_drain         = 1'b0;
     o_reader_release       = 1'b0;
     o_hit_take             = 1'b0;
+    hit_dropped            = 1'b0;
+    hit_sent               = 1'b0;
     frame_done             = 1'b0;
     control_nxt.pop        = 1'b0;
 
@@ -211,7 +249,7 @@ module fv_framer (
       // A cut frame is sent again once the burst is out and its event is drained.
       control_nxt.state    = FRAME_SYNC;
       control_nxt.burst    = '0;
-      control_nxt.hit_word = '0;
+      control_nxt.hit_word = HIT_FIRST;
       if (slot_load) begin
         word              = WORD_SYNC;
         control_nxt.burst = BURST_W'(1);
@@ -255,25 +293,36 @@ module fv_framer (
         FRAME_HEADER_2: begin
           word                 = header_2;
           crc_update           = 1'b1;
-          control_nxt.hit_word = '0;
+          control_nxt.hit_word = HIT_FIRST;
           control_nxt.state    = FRAME_BODY;
         end
 
         FRAME_BODY: begin
-          if (control_r.hit_word == HIT_WORD_W'(1)) begin
-            word                 = i_hit[31:16];
+          if (control_r.hit_word == HIT_SECOND) begin
+            word                 = hit[31:16];
             crc_update           = 1'b1;
-            control_nxt.hit_word = HIT_WORD_W'(2);
-          end else if (control_r.hit_word != '0) begin
-            word                 = i_hit[15:0];
+            control_nxt.hit_word = HIT_THIRD;
+          end else if (control_r.hit_word == HIT_THIRD) begin
+            word                 = hit[15:0];
             crc_update           = 1'b1;
-            control_nxt.hit_word = '0;
+            control_nxt.hit_word = HIT_FIRST;
             o_hit_take           = 1'b1;
+            hit_sent             = 1'b1;
+          end else if (control_r.hit_word == HIT_DROP) begin
+            // The take of a dropped hit waits for this slot, so the check stays out of the pop
+            // path of the reader and the FIFOs.
+            word                 = WORD_FILL;
+            control_nxt.hit_word = HIT_FIRST;
+            o_hit_take           = 1'b1;
+          end else if (i_hit_valid && hit_bad) begin
+            word                 = WORD_FILL;
+            control_nxt.hit_word = HIT_DROP;
+            hit_dropped          = 1'b1;
           end else if (i_hit_valid) begin
-            word                  = {1'b1, i_hit[HIT_W-1:32]};
+            word                  = {1'b1, hit[HIT_W-1:32]};
             crc_update            = 1'b1;
             control_nxt.hit_count = control_r.hit_count + 1'b1;
-            control_nxt.hit_word  = HIT_WORD_W'(1);
+            control_nxt.hit_word  = HIT_SECOND;
           end else if (body_done) begin
             word              = trailer_0;
             crc_update        = 1'b1;
@@ -346,15 +395,29 @@ module fv_framer (
       .o_crc (crc_next)
   );
 
+  // HELD HIT RESULT
+  // A hit is counted when it leaves the hold. The held word does not change until then, so the
+  // last word sees every upset since the first. A double error found after the first word can no
+  // longer drop the hit and only flags the frame.
+  assign o_hit_corrected = hit_sent && hit_corrected && !hit_bad;
+  assign o_hit_uncorrectable = hit_dropped || (hit_sent && hit_bad);
+
   // DATA REGISTERS
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       link_word_r <= WORD_IDLE;
       crc_r       <= CRC_INIT;
+      hit_error_r <= 1'b0;
     end else begin
       link_word_r <= word;
       if (crc_update) begin
         crc_r <= crc_next;
+      end
+      // kept over a cut, so the resent frame carries it
+      if (o_reader_start) begin
+        hit_error_r <= 1'b0;
+      end else if (o_hit_uncorrectable) begin
+        hit_error_r <= 1'b1;
       end
     end
   end
@@ -414,6 +477,18 @@ module fv_framer (
 
   a_hit_take_held :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_hit_take |-> i_hit_valid);
+
+  a_hit_word_in_body :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (control_r.hit_word != HIT_FIRST) |-> (control_r.state == FRAME_BODY));
+
+  a_drop_holds_hit :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (control_r.hit_word == HIT_DROP) |-> i_hit_valid);
+
+  a_hit_error_in_trigger_frame :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_hit_uncorrectable |-> (control_r.head == HEAD_TRIGGER));
 
   a_pace_in_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) control_r.pace <= pace_reload(

@@ -136,10 +136,18 @@ module tb_builder;
     bit                resend;
   } tb_frame_t;
 
+  typedef struct {
+    logic [HIT_W-1:0] payload;
+    int               flips;
+    bit               late;     // flipped after the first word was sent
+    logic [HIT_W-1:0] sent;     // what a late double flip leaves on the link
+  } tb_hold_fault_t;
+
   tb_word_t write_queue[QUADRANTS][$];
   tb_word_t model_queue[QUADRANTS][$];
   tb_head_t head_queue[$];
   tb_frame_t expected_queue[$];
+  tb_hold_fault_t hold_faults[$];
 
   // TEST STATE
   longint cycle;
@@ -166,6 +174,7 @@ module tb_builder;
   int stale_marker_tenths;
   int record_tenths;
   int expired_tenths;
+  logic [QUADRANTS-1:0] expired_quadrants;  // quadrants that give up the next trigger
   int entry_error_tenths;
   int close_delay_max;
   int trigger_gap_max;
@@ -178,6 +187,8 @@ module tb_builder;
   bit release_request;
   bit link_reset_request;
   bit upset_request;
+  int hold_flip_request;  // bits to flip in the next held hit
+  bit hold_flip_late;  // flip it after its first word
   logic [RATE_W-1:0] rate_request;
   bit rate_change_request;
 
@@ -192,6 +203,12 @@ module tb_builder;
   int resent_frames;
   int fills_seen;
   int frame_fills;
+  int hold_singles;
+  int hold_doubles;
+  int hold_late;
+  int expired_head_frames;
+  logic [LINK_W-1:0] last_trailer_status;
+  logic [EVENT_WORD_W-1:0] hold_flipped_word;
   int dut_steps[COUNTERS];
 
   // parser
@@ -306,7 +323,6 @@ module tb_builder;
     trigger_head_t fields;
     tb_frame_t frame;
     int slot;
-    bit engines_saw_expiry;
     bit engines_saw_entry_error;
     fields = '0;
     fields.trigger_type = 2'(below(3));
@@ -323,8 +339,7 @@ module tb_builder;
       fields.count = RECORD_COUNT_W'(below(1 << RECORD_COUNT_W));
       fields.count_ec0 = RECORD_COUNT_W'(below(1 << RECORD_COUNT_W));
     end
-    // an entry may expire or fail after the engines have passed it
-    engines_saw_expiry = fields.expired && below(2) == 0;
+    // an entry may fail after the engines have passed it
     engines_saw_entry_error = fields.entry_error && below(2) == 0;
     next_l1id = next_l1id + 1'b1;
     slot = next_slot;
@@ -339,7 +354,10 @@ module tb_builder;
     for (int q = 0; q < QUADRANTS; q++) begin
       int hits;
       int stale_at;
-      hits = fields.expired || fields.entry_error ? 0 : below(max_hits + 1);
+      bit gave_up;
+      // An expired entry may have been searched in time by some quadrants and not by others.
+      gave_up = (fields.expired && below(2) == 0) || expired_quadrants[q];
+      hits = gave_up || fields.entry_error ? 0 : below(max_hits + 1);
       stale_at = (anomalies && chance(stale_marker_tenths)) ? below(hits + 1) : -1;
       for (int h = 0; h <= hits; h++) begin
         if (h == stale_at) begin
@@ -360,7 +378,7 @@ module tb_builder;
       if (!(anomalies && chance(drop_marker_tenths))) begin
         logic [QUADRANT_STATUS_W-1:0] status;
         status = random_marker_status();
-        if (engines_saw_expiry) status[2] = 1'b1;
+        if (gave_up) status[2] = 1'b1;
         if (engines_saw_entry_error) status[5] = 1'b1;
         push_word(q, make_word(1'b1, marker_payload(slot, hits, status)));
       end
@@ -416,6 +434,23 @@ module tb_builder;
   // MODEL OF THE EVENT READ
   logic [HIT_W-1:0] model_hits[$];
 
+  // Flips put into the held copy of a hit, found again by the hit's payload.
+  function automatic tb_hold_fault_t hold_fault(input logic [HIT_W-1:0] payload);
+    tb_hold_fault_t fault;
+    foreach (hold_faults[i]) begin
+      if (hold_faults[i].payload == payload) begin
+        fault = hold_faults[i];
+        hold_faults.delete(i);
+        return fault;
+      end
+    end
+    fault.payload = payload;
+    fault.flips = 0;
+    fault.late = 1'b0;
+    fault.sent = payload;
+    return fault;
+  endfunction
+
   function automatic logic [LINK_W-1:0] marker_status_bits(
       input logic [QUADRANT_STATUS_W-1:0] flags);
     logic [LINK_W-1:0] bits;
@@ -452,9 +487,19 @@ module tb_builder;
           continue;
         end
         if (!word.marker) begin
+          tb_hold_fault_t fault;
           void'(model_queue[q].pop_front());
-          model_hits.push_back(word.payload);
           model_corrected += word.errors;
+          fault = hold_fault(word.payload);
+          if (fault.flips < 2) begin
+            model_hits.push_back(word.payload);
+            model_corrected += fault.flips;
+          end else begin
+            // found before the first word the hit is dropped, found later it goes out flagged
+            if (fault.late) model_hits.push_back(fault.sent);
+            status[5] = 1'b1;
+            model_uncorrectable++;
+          end
           continue;
         end
         marker   = end_marker_t'(word.payload);
@@ -477,7 +522,6 @@ module tb_builder;
         end
       end
     end
-    if (fields.expired) status[3] = 1'b1;
     if (fields.entry_error) status[8] = 1'b1;
     return status;
   endfunction
@@ -555,6 +599,8 @@ module tb_builder;
       error($sformatf(
             "trailer word 0 is %h with %0d hits", frame_words[3+hit_words], frame_hits.size()));
     end
+    last_trailer_status = frame_words[4+hit_words];
+    if (!expected.record && head.valid && head.expired) expired_head_frames++;
     if (frame_words[4+hit_words] !== status) begin
       error($sformatf(
             "L1ID %h status %h, expected %h", header[0][11:0], frame_words[4+hit_words], status));
@@ -760,6 +806,13 @@ module tb_builder;
     aborted_frames = 0;
     resent_frames = 0;
     fills_seen = 0;
+    hold_faults.delete();
+    hold_singles = 0;
+    hold_doubles = 0;
+    hold_late = 0;
+    hold_flipped_word = '0;
+    expired_head_frames = 0;
+    last_trailer_status = '0;
   endfunction
 
   // Flip one bit in the first copy of a triplicated register.
@@ -787,6 +840,27 @@ module tb_builder;
       end
     endcase
     upsets_injected++;
+  endtask
+
+  // Flip bits of the hit held for the link.
+  task automatic inject_hold_flips(input int flips, input bit late);
+    tb_hold_fault_t fault;
+    int first_bit;
+    int second_bit;
+    fault.payload = dut.u_reader.hit_r.data.payload;
+    fault.flips = flips;
+    fault.late = late;
+    first_bit = below(EVENT_WORD_W);
+    second_bit = (first_bit + 1 + below(EVENT_WORD_W - 1)) % EVENT_WORD_W;
+    dut.u_reader.hit_r[first_bit] = !dut.u_reader.hit_r[first_bit];
+    if (flips > 1) dut.u_reader.hit_r[second_bit] = !dut.u_reader.hit_r[second_bit];
+    hold_flipped_word = dut.u_reader.hit_r;
+    // the first word left before the flips
+    fault.sent = {fault.payload[HIT_W-1:32], dut.u_reader.hit_r.data.payload[31:0]};
+    hold_faults.push_back(fault);
+    if (flips > 1) hold_doubles++;
+    else hold_singles++;
+    if (late) hold_late++;
   endtask
 
   always @(negedge clk) begin
@@ -851,6 +925,14 @@ module tb_builder;
       upset_request = 1'b0;
       inject_upset();
     end
+
+    // a hit not flipped before, either not started or with its first word sent
+    if (hold_flip_request > 0 && rst_n && !link_reset && dut.u_reader.control_r.hit_valid
+        && dut.u_framer.control_r.hit_word == (hold_flip_late ? 2'd1 : 2'd0)
+        && dut.u_reader.hit_r != hold_flipped_word) begin
+      inject_hold_flips(hold_flip_request, hold_flip_late);
+      hold_flip_request = 0;
+    end
   end
 
   // TEST FLOW
@@ -881,6 +963,7 @@ module tb_builder;
     close_delay_max = 40;
     trigger_gap_max = 60;
     link_reset_per_mille = 0;
+    expired_quadrants = '0;
     head_lag = 1'b0;
     check_gaps = 1'b1;
   endfunction
@@ -939,6 +1022,9 @@ module tb_builder;
       if (model_queue[q].size() != 0 || write_queue[q].size() != 0) begin
         error($sformatf("quadrant %0d: words left over", q));
       end
+    end
+    if (hold_faults.size() != 0) begin
+      error($sformatf("%0d flipped hits never reached a frame", hold_faults.size()));
     end
     if (dut_steps[COUNT_EVENT_CORRECTED] != model_corrected) begin
       error($sformatf(
@@ -1107,6 +1193,59 @@ module tb_builder;
     finish_with_trigger();
     wait_idle();
     require(model_corrected > 0 && model_uncorrectable > 0, "no word errors seen");
+    end_test();
+  endtask
+
+  // The head turns expired while its frame is sent. Only the quadrants that gave up flag it.
+  task automatic test_expired_while_sending();
+    bit gave_up;
+    begin_test("expired_while_sending", 2'd0);
+    status_tenths = 0;
+    expired_tenths = 0;
+    entry_error_tenths = 0;
+    record_tenths = 0;
+    close_delay_max = 0;
+    write_percent = 20;
+    max_hits = 6;
+    for (int i = 0; i < 12; i++) begin
+      gave_up = (i % 2 == 1);
+      if (gave_up) expired_quadrants[below(QUADRANTS)] = 1'b1;
+      add_trigger(1'b0);
+      expired_quadrants = '0;
+      wait_in_frame(1'b0);
+      if (head_queue.size() > 0) head_queue[0].head.expired = 1'b1;
+      wait_idle();
+      require(
+          last_trailer_status[3] == gave_up, $sformatf(
+          "trigger %0d: expired flag %b, a quadrant gave up %b", i, last_trailer_status[3], gave_up
+          ));
+    end
+    require(expired_head_frames == 12, $sformatf(
+            "%0d of 12 trailers left with the head expired", expired_head_frames));
+    end_test();
+  endtask
+
+  // One flip in the held hit is corrected and counted. Two flips drop the hit if they come before
+  // its first word, and flag the frame if they come later.
+  task automatic test_held_hit_upsets();
+    longint start;
+    begin_test("held_hit_upsets", 2'd1);
+    single_error_tenths = 60;
+    max_hits = 6;
+    fork
+      generate_entries(160, 1'b0);
+      for (int i = 0; i < 60; i++) begin
+        repeat (below(200)) @(posedge clk);
+        hold_flip_request = 1 + i % 2;
+        hold_flip_late = (i % 4) >= 2;
+        start = cycle;
+        while (hold_flip_request != 0 && cycle - start < 5_000) @(posedge clk);
+        hold_flip_request = 0;
+      end
+    join
+    $display("held hit flips: %0d single, %0d double, %0d of them after the first word",
+             hold_singles, hold_doubles, hold_late);
+    require(hold_singles > 15 && hold_doubles > 15 && hold_late > 15, "too few held hits flipped");
     end_test();
   endtask
 
@@ -1306,6 +1445,8 @@ module tb_builder;
     release_request = 1'b0;
     link_reset_request = 1'b0;
     upset_request = 1'b0;
+    hold_flip_request = 0;
+    hold_flip_late = 1'b0;
     rate_change_request = 1'b0;
     tests_passed = 0;
     tests_failed = 0;
@@ -1326,6 +1467,8 @@ module tb_builder;
     test_records();
     test_slot_mismatch();
     test_word_errors();
+    test_held_hit_upsets();
+    test_expired_while_sending();
     test_link_reset_outside();
     test_link_reset_mid_frame(2'd2);
     test_link_reset_mid_frame(2'd1);
