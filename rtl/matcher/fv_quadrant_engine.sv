@@ -45,11 +45,9 @@ module fv_quadrant_engine
     output logic                                 o_mismatch
 );
 
-  localparam logic [TRIGGER_PTR_W-1:0] FIFO_DEPTH = TRIGGER_PTR_W'(TRIGGER_DEPTH);
   localparam logic [EVENT_CREDIT_W-1:0] CREDITS = EVENT_CREDIT_W'(EVENT_DEPTH);
-  localparam logic [IN_FLIGHT_W-1:0] IN_FLIGHT_MAX = IN_FLIGHT_W'(4);
-  localparam logic [RING_PTR_W-1:0] RING_SIZE = RING_PTR_W'(RING_DEPTH);
   localparam logic [TAG_W-1:0] DELAY = TAG_W'(READOUT_DELAY);
+  localparam logic [TAG_W-1:0] EXPIRY = TAG_W'(EXPIRY_AGE);
 
   // TRIPLICATED STATE
   typedef struct packed {
@@ -291,12 +289,21 @@ module fv_quadrant_engine
   logic          [RING_PTR_W-1:0] read_after;
   logic                           credit;
   logic                           pop;
+  logic                           lookup_failed;
+  logic                           lookup_uncorrectable;
+  logic                           hold_aged;
 
   assign accept = search_r.read_valid && i_read_ready;
   assign read_after = search_r.read + RING_PTR_W'(accept);
   assign credit = credits_r != '0;
   assign abort = entry_r.error || expired_now;
   assign pop = i_rst_n && i_event_pop;
+  assign lookup_failed = result_r.index_error || result_r.expired;
+  assign hold_aged = hold_r.valid && (tag_age(i_timebase.tag, hold_r.tag) > EXPIRY);
+
+  // An entry not written since reset belongs to a window reaching back before the reset and is
+  // reported as expired. Its code bits are whatever the RAM held, so its error flag is ignored.
+  assign lookup_uncorrectable = i_lookup_response.error && !i_lookup_response.unwritten;
 
   always_comb begin
     state_nxt = control_r.state;
@@ -314,6 +321,12 @@ module fv_quadrant_engine
     end
     if (hit_uncorrectable) begin
       result_nxt.hit_error = 1'b1;
+    end
+
+    // A hold kept past the expiry age moves with the current crossing at that age. Otherwise a
+    // long stall in the marker state would wrap it round to a young tag.
+    if (hold_aged) begin
+      hold_nxt.tag = i_timebase.tag - EXPIRY;
     end
 
     case (control_r.state)
@@ -353,7 +366,8 @@ module fv_quadrant_engine
         if (i_lookup_done) begin
           search_nxt.read = i_lookup_response.pointer;
           search_nxt.lookup_tag = end_tag;
-          result_nxt.index_error = i_lookup_response.error || i_lookup_response.unwritten;
+          result_nxt.index_error = lookup_uncorrectable;
+          result_nxt.expired = i_lookup_response.unwritten;
           state_nxt = ENGINE_LOOKUP_END;
         end
       end
@@ -361,20 +375,24 @@ module fv_quadrant_engine
       ENGINE_LOOKUP_END: begin
         if (i_lookup_done) begin
           search_nxt.last = i_lookup_response.pointer;
-          result_nxt.index_error = result_r.index_error || i_lookup_response.error
-              || i_lookup_response.unwritten;
+          result_nxt.index_error = result_r.index_error || lookup_uncorrectable;
+          result_nxt.expired = result_r.expired || i_lookup_response.unwritten;
           state_nxt = ENGINE_COMPARE;
         end
       end
 
       // An empty range is never flagged expired, so a complete event without hits stays clean.
+      // After a failed lookup the pointers are not compared, and the flag set by the lookup
+      // stands.
       ENGINE_COMPARE: begin
         state_nxt = ENGINE_MARKER;
         if (entry_r.error) begin
           result_nxt.entry_error = 1'b1;
         end else if (expired_now) begin
           result_nxt.expired = 1'b1;
-        end else if (result_r.index_error || range_reversed) begin
+        end else if (lookup_failed) begin
+          state_nxt = ENGINE_MARKER;
+        end else if (range_reversed) begin
           result_nxt.index_error = 1'b1;
         end else if (!range_empty && end_retired) begin
           result_nxt.expired = 1'b1;
@@ -438,13 +456,17 @@ module fv_quadrant_engine
   assign o_lookup_tag = search_r.lookup_tag;
   assign o_read_valid = search_r.read_valid;
   assign o_read_address = search_r.read[RING_ADDR_W-1:0];
-  assign o_hold_valid = hold_r.valid && (tag_age(i_timebase.tag, hold_r.tag) < TAG_W'(EXPIRY_AGE));
+  assign o_hold_valid = hold_r.valid;
   assign o_hold_tag = hold_r.tag;
   assign o_marker_expired = marker_write && marker.status.expired;
   assign o_marker_slot = marker.slot;
 
   // ASSERTIONS
 `ifndef SYNTHESIS
+  localparam logic [TRIGGER_PTR_W-1:0] FIFO_DEPTH = TRIGGER_PTR_W'(TRIGGER_DEPTH);
+  localparam logic [IN_FLIGHT_W-1:0] IN_FLIGHT_MAX = IN_FLIGHT_W'(4);
+  localparam logic [RING_PTR_W-1:0] RING_SIZE = RING_PTR_W'(RING_DEPTH);
+
   a_pointer_within_fifo :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       (i_fifo_write_pointer - control_r.pointer) <= FIFO_DEPTH);
@@ -497,6 +519,12 @@ module fv_quadrant_engine
                             == $past(
       control_r.pointer[TRIGGER_SLOT_W-1:0]
   ))));
+
+  // The hold steps one crossing past the expiry age before it is pulled back.
+  a_hold_within_expiry :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) hold_r.valid |-> (tag_age(
+      i_timebase.tag, hold_r.tag
+  ) <= EXPIRY + TAG_W'(1)));
 
   a_hold_while_searching :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

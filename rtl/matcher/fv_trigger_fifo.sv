@@ -82,7 +82,10 @@ module fv_trigger_fifo
   endfunction
 
   // OVERFLOW RECORD
+  // The waiting flag is read by an assertion only.
+  /* verilator lint_off UNUSEDSIGNAL */
   logic           record_waiting;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic           record_absorb;
   logic           record_place;
   trigger_entry_t record_entry;

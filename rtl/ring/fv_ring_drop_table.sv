@@ -4,28 +4,51 @@ module fv_ring_drop_table
 (
     input  logic                          i_clk,
     input  logic                          i_rst_n,
+    input  logic        [ TMR_COPIES-1:0] i_rst_tmr_n,
     input  logic        [      TAG_W-1:0] i_tag,         // current crossing
     input  logic        [      TAG_W-1:0] i_limit,       // leaving limit, retire crossing less D
     input  logic                          i_drop_valid,
     input  logic        [      TAG_W-1:0] i_drop_tag,
-    output loss_range_t [LOSS_RANGES-1:0] o_ranges
+    output loss_range_t [LOSS_RANGES-1:0] o_ranges,
+    output logic                          o_mismatch
 );
 
   localparam int ENTRY_W = $clog2(LOSS_RANGES);
 
-  loss_range_t [LOSS_RANGES-1:0]            entry_r;
-  loss_range_t [LOSS_RANGES-1:0]            entry_nxt;
-  logic        [    ENTRY_W-1:0]            newest_r;
-  logic        [    ENTRY_W-1:0]            newest_nxt;
+  // TRIPLICATED TABLE
+  // A flipped valid bit would lose a drop flag, so the table is voted like the late-loss table.
+  // The leaving limit is applied one cycle late from the same register, which keeps the vote and
+  // subtraction of the retire crossing off the path into the ranges. A range then leaves one
+  // cycle later, which only over-covers.
+  typedef struct packed {
+    loss_range_t [LOSS_RANGES-1:0] range;
+    logic [ENTRY_W-1:0]            newest;
+    logic [TAG_W-1:0]              limit;
+  } table_t;
+
+  table_t table_r;
+  table_t table_nxt;
+
+  fv_tmr_reg #(
+      .WIDTH($bits(table_t))
+  ) u_table (
+      .i_clk     (i_clk),
+      .i_rst_n   (i_rst_tmr_n),
+      .i_d       (table_nxt),
+      .o_q       (table_r),
+      .o_mismatch(o_mismatch)
+  );
 
   // AGES
-  logic        [      TAG_W-1:0]            limit_age;
-  logic        [      TAG_W-1:0]            drop_age;
-  logic        [LOSS_RANGES-1:0][TAG_W-1:0] first_age;
-  logic        [LOSS_RANGES-1:0][TAG_W-1:0] last_age;
+  logic [      TAG_W-1:0]            limit_age;
+  logic [      TAG_W-1:0]            drop_age;
+  logic [LOSS_RANGES-1:0][TAG_W-1:0] first_age;
+  logic [LOSS_RANGES-1:0][TAG_W-1:0] last_age;
+  logic                              drop;
 
-  assign limit_age = tag_age(i_tag, i_limit);
+  assign limit_age = tag_age(i_tag, table_r.limit);
   assign drop_age  = tag_age(i_tag, i_drop_tag);
+  assign drop      = i_rst_n && i_drop_valid;
 
   // LEAVING AND CLIPPING
   // A range whose last tag is older than the limit leaves. A range that stays has its first tag
@@ -36,15 +59,15 @@ module fv_ring_drop_table
 
   always_comb begin
     for (int i = 0; i < LOSS_RANGES; i++) begin
-      first_age[i] = tag_age(i_tag, entry_r[i].first);
-      last_age[i] = tag_age(i_tag, entry_r[i].last);
-      kept[i] = entry_r[i];
+      first_age[i] = tag_age(i_tag, table_r.range[i].first);
+      last_age[i] = tag_age(i_tag, table_r.range[i].last);
+      kept[i] = table_r.range[i];
       kept_first_age[i] = first_age[i];
 
-      if (entry_r[i].valid && (last_age[i] > limit_age)) begin
+      if (table_r.range[i].valid && (last_age[i] > limit_age)) begin
         kept[i].valid = 1'b0;
-      end else if (entry_r[i].valid && (first_age[i] > limit_age)) begin
-        kept[i].first = i_limit;
+      end else if (table_r.range[i].valid && (first_age[i] > limit_age)) begin
+        kept[i].first = table_r.limit;
         kept_first_age[i] = limit_age;
       end
 
@@ -73,44 +96,34 @@ module fv_ring_drop_table
   logic join_inside;
   logic join_newest;
 
-  assign newest_valid = kept[newest_r].valid;
-  assign newest_first_age = kept_first_age[newest_r];
-  assign newest_last_age = last_age[newest_r];
+  assign newest_valid = kept[table_r.newest].valid;
+  assign newest_first_age = kept_first_age[table_r.newest];
+  assign newest_last_age = last_age[table_r.newest];
   assign join_inside = (drop_age <= newest_first_age)
       && ({1'b0, drop_age} + 1'b1 >= {1'b0, newest_last_age});
   assign join_newest = newest_valid && (join_inside || (free == '0));
 
   always_comb begin
-    entry_nxt  = kept;
-    newest_nxt = newest_r;
+    table_nxt.range  = kept;
+    table_nxt.newest = table_r.newest;
+    table_nxt.limit  = i_limit;
 
-    if (i_drop_valid && join_newest) begin
+    if (drop && join_newest) begin
       if (drop_age > newest_first_age) begin
-        entry_nxt[newest_r].first = i_drop_tag;
+        table_nxt.range[table_r.newest].first = i_drop_tag;
       end
       if (drop_age < newest_last_age) begin
-        entry_nxt[newest_r].last = i_drop_tag;
+        table_nxt.range[table_r.newest].last = i_drop_tag;
       end
-    end else if (i_drop_valid) begin
-      entry_nxt[free_index].valid = 1'b1;
-      entry_nxt[free_index].first = i_drop_tag;
-      entry_nxt[free_index].last = i_drop_tag;
-      newest_nxt = free_index;
+    end else if (drop) begin
+      table_nxt.range[free_index].valid = 1'b1;
+      table_nxt.range[free_index].first = i_drop_tag;
+      table_nxt.range[free_index].last = i_drop_tag;
+      table_nxt.newest = free_index;
     end
   end
 
-  // STATE
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      entry_r  <= '0;
-      newest_r <= '0;
-    end else begin
-      entry_r  <= entry_nxt;
-      newest_r <= newest_nxt;
-    end
-  end
-
-  assign o_ranges = entry_r;
+  assign o_ranges = table_r.range;
 
   // ASSERTIONS
 `ifndef SYNTHESIS
@@ -120,11 +133,11 @@ module fv_ring_drop_table
 
   for (genvar i = 0; i < LOSS_RANGES; i++) begin : g_check
     a_first_not_newer :
-    assert property (entry_r[i].valid |-> (first_age[i] >= last_age[i]));
+    assert property (table_r.range[i].valid |-> (first_age[i] >= last_age[i]));
   end
 
   a_newest_taken :
-  assert property (i_drop_valid |=> entry_r[newest_r].valid);
+  assert property (i_drop_valid |=> table_r.range[table_r.newest].valid);
 
   a_drop_known :
   assert property (!$isunknown(i_drop_valid));

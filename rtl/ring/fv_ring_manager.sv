@@ -3,7 +3,10 @@ module fv_ring_manager
   import fv_pkg::*;
   import fv_ring_pkg::*;
 #(
+    // The quadrant only names the ring in assertion messages.
+    /* verilator lint_off UNUSEDPARAM */
     parameter int QUADRANT = 0
+    /* verilator lint_on UNUSEDPARAM */
 ) (
     input  logic                              i_clk,
     input  logic                              i_rst_n,
@@ -41,7 +44,7 @@ module fv_ring_manager
   localparam logic [TAG_W-1:0] FIXED_RETENTION = TAG_W'(READOUT_DELAY + 2);
   localparam logic [TAG_W-1:0] DELAY = TAG_W'(READOUT_DELAY);
   localparam logic [TAG_W-1:0] EXPIRY = TAG_W'(EXPIRY_AGE);
-  localparam int TMR_REGISTERS = 6;
+  localparam int TMR_REGISTERS = 7;
 
   // TRIPLICATED STATE
   logic             [   RING_PTR_W-1:0] write_pointer_r;
@@ -200,16 +203,27 @@ module fv_ring_manager
   logic [TAG_W-1:0] retention;
   logic [TAG_W-1:0] hold_age;
   logic             hold_older;
+  logic             hold_expired;
   logic [TAG_W-1:0] retire_target;
 
   assign retention = TAG_W'(i_config.latency) + TAG_W'(i_config.window_before)
       + TAG_W'(i_config.window_after) + TAG_W'(i_config.search_late_bound) + FIXED_RETENTION;
   assign hold_age = tag_age(i_timebase.tag, i_hold_tag);
+  assign hold_older = i_hold_valid && (hold_age > retention);
 
-  // A hold past the expiry age, or one still ahead of the current crossing, reads as very old
-  // through the tag wrap and is ignored, because its index entry is stale or not yet written.
-  assign hold_older = i_hold_valid && (hold_age > retention) && (hold_age <= EXPIRY);
-  assign retire_target = hold_older ? i_hold_tag : i_timebase.tag - retention;
+  // A hold past the expiry age stops retirement at that age instead. Dropping it would let
+  // retirement jump to the retention horizon and take the data of younger pending triggers.
+  assign hold_expired = i_hold_valid && (hold_age > EXPIRY);
+
+  always_comb begin
+    if (hold_expired) begin
+      retire_target = i_timebase.tag - EXPIRY;
+    end else if (hold_older) begin
+      retire_target = i_hold_tag;
+    end else begin
+      retire_target = i_timebase.tag - retention;
+    end
+  end
 
   // RETIRE REQUEST
   logic retire_done;
@@ -254,7 +268,9 @@ module fv_ring_manager
   logic [TAG_W-1:0] drop_tag_r;
   logic [TAG_W-1:0] leaving_limit;
 
-  assign leaving_limit = o_retire_crossing - DELAY;
+  // The table applies its limit a cycle late. Before the first move the limit is therefore kept
+  // two crossings ahead, so that it is still ahead of the crossing after a tag step.
+  assign leaving_limit = crossing_r.started ? crossing_r.tag - DELAY : i_timebase.tag + TAG_W'(2);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -273,11 +289,13 @@ module fv_ring_manager
   fv_ring_drop_table u_drop_table (
       .i_clk       (i_clk),
       .i_rst_n     (i_rst_n),
+      .i_rst_tmr_n (i_rst_tmr_n),
       .i_tag       (i_timebase.tag),
       .i_limit     (leaving_limit),
       .i_drop_valid(drop_valid_r),
       .i_drop_tag  (drop_tag_r),
-      .o_ranges    (o_drop_ranges)
+      .o_ranges    (o_drop_ranges),
+      .o_mismatch  (mismatch[6])
   );
 
   // STATUS
@@ -340,6 +358,9 @@ module fv_ring_manager
 
   a_read_return_accepted :
   assert property (o_read_data_valid |-> $past(read_accept, 2));
+
+  a_target_within_expiry :
+  assert property (tag_age(i_timebase.tag, retire_target) <= EXPIRY);
 
   a_request_held :
   assert property ((o_retire_request && !i_retire_done) |=> o_retire_request);

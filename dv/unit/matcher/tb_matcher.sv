@@ -10,6 +10,7 @@ module tb_matcher;
   localparam int Q = QUADRANTS;
   localparam int EXPIRED_BIT = TRIGGER_CODE_W + 15;  // sticky bit in a stored trigger word
   localparam int LOG_LIMIT = 20;  // failure messages printed per test
+  localparam int POINTER_W = fv_matcher_pkg::TRIGGER_PTR_W;
 
   // CLOCK
   logic clk;
@@ -99,6 +100,7 @@ module tb_matcher;
   int head_chance;  // percent per cycle
   bit head_stall;
   int ready_chance;  // percent per cycle
+  bit ready_stall[Q];
   int grant_chance;  // percent of phase-1 slots given to lookups
   int lookup_delay_max;
   bit ring_low_random;
@@ -165,6 +167,7 @@ module tb_matcher;
 
   trigger_record triggers[$];
   entry_record entries[$];
+  bit searched[Q][int];  // L1ID and T of the triggers each engine has searched
   trigger_record quadrant_queue[Q][$];
   int occupancy;
   int slot_next;
@@ -225,6 +228,7 @@ module tb_matcher;
       quadrant_queue[q].delete();
       lookup_error_next[q] = 1'b0;
       retire_override[q]   = 1'b0;
+      searched[q].delete();
     end
     triggers.delete();
     entries.delete();
@@ -757,7 +761,7 @@ module tb_matcher;
           fail($sformatf("q%0d read of address %0d outside the live ring", q, read_address[q]));
         end
       end
-      ready_next[q] = ($urandom % 100) < ready_chance;
+      ready_next[q] = (($urandom % 100) < ready_chance) && !ready_stall[q];
     end
     read_data_valid <= valid_next;
     read_data <= data_next;
@@ -960,11 +964,13 @@ module tb_matcher;
 
   // RETIREMENT
   // Every other crossing the retire pointer moves to the index entry of the older of the
-  // retention horizon and the engine hold, as the ring-buffer manager does.
+  // retention horizon and the engine hold, as the ring-buffer manager does. A hold older than
+  // the expiry age counts as that age.
   task automatic retire();
     int c;
     int retention;
     int target;
+    int hold_age;
     logic [Q-1:0][RING_PTR_W-1:0] pointer_next;
     logic [Q-1:0][TAG_W-1:0] crossing_next;
     c = now_crossing();
@@ -973,9 +979,10 @@ module tb_matcher;
       if (retire_override[q]) begin
         retired[q] = retire_override_to[q];
       end else if ((cycle % 4) == 1) begin
-        target = c - retention;
-        if (hold_valid[q] && (c - age_of(hold_tag[q]) < target)) begin
-          target = c - age_of(hold_tag[q]);
+        target   = c - retention;
+        hold_age = (age_of(hold_tag[q]) > EXPIRY_AGE) ? EXPIRY_AGE : age_of(hold_tag[q]);
+        if (hold_valid[q] && (c - hold_age < target)) begin
+          target = c - hold_age;
         end
         if ((target >= 0) && (index_crossing[q][target%TAGS] == target)) begin
           int moved;
@@ -991,6 +998,38 @@ module tb_matcher;
     end
     retire_pointer  <= pointer_next;
     retire_crossing <= crossing_next;
+  endtask
+
+  // SEARCHES
+  // Each engine writes one end marker per trigger entry. An engine left behind a freed slot would
+  // search the trigger written there a second time.
+  logic [Q-1:0] engine_marker;
+  fv_matcher_pkg::entry_view_t [Q-1:0] engine_entry;
+  logic [Q-1:0][POINTER_W-1:0] engine_pointer;
+
+  for (genvar q = 0; q < Q; q++) begin : g_engine_probe
+    assign engine_marker[q]  = u_dut.g_quadrant[q].u_engine.marker_write;
+    assign engine_entry[q]   = u_dut.g_quadrant[q].u_engine.entry_r;
+    assign engine_pointer[q] = u_dut.g_quadrant[q].u_engine.control_r.pointer;
+  end
+
+  task automatic watch_searches();
+    for (int q = 0; q < Q; q++) begin
+      int key;
+      if (!engine_marker[q] || engine_entry[q].error) begin
+        continue;
+      end
+      key = int'(engine_entry[q].data.l1id) * TAGS + int'(engine_entry[q].data.tag);
+      if (searched[q].exists(key)) begin
+        fail($sformatf(
+             "q%0d searched the trigger with L1ID %0d and T %0d twice",
+             q,
+             engine_entry[q].data.l1id,
+             engine_entry[q].data.tag
+             ));
+      end
+      searched[q][key] = 1'b1;
+    end
   endtask
 
   // TRIGGER AND EC0 DRIVE
@@ -1078,6 +1117,7 @@ module tb_matcher;
           fail($sformatf("busy %0d, expected %0d", busy, busy_expected));
         end
         model_fifo();
+        watch_searches();
         busy_known = 1'b1;
         serve_sinks();
         consume_head();
@@ -1161,6 +1201,7 @@ module tb_matcher;
       hit_chance[q] = 300;
       pop_chance[q] = 70;
       sink_stall[q] = 1'b0;
+      ready_stall[q] = 1'b0;
       sink_peak[q] = 0;
       reads_accepted[q] = 0;
       drop_ranges[q] = '0;
@@ -1445,18 +1486,44 @@ module tb_matcher;
     end_test();
   endtask
 
+  // A window that reaches back before the reset finds its index entries unwritten and is
+  // reported expired. Only an uncorrectable entry gives an index error.
   task automatic test_index_errors();
     trigger_record t;
     int reads_before;
     begin_test("uncorrectable and unwritten index entries");
-    // right after reset the window's index entries are not written yet
+    // Right after reset none of the window's index entries is written. The RAM holds no valid
+    // code there, so q0 also finds its first entry uncorrectable.
+    lookup_error_next[0] = 1'b1;
     wait_cycles(1);
     send_trigger(20);
     t = last_trigger();
     for (int q = 0; q < Q; q++) begin
       t.mode[q] = HITS_NONE;
-      t.status[q][3] = 1'b1;
+      t.status[q][2] = 1'b1;
     end
+
+    // the end entry is written, the start entry is not
+    set_window(7, 1);
+    wait_crossing(12);
+    send_trigger(now_crossing() - 1);
+    t = last_trigger();
+    if ((t.tag - t.window_before + D >= 0) || (t.tag < 0)) begin
+      fail($sformatf("trigger with T %0d does not straddle the reset", t.tag));
+    end
+    for (int q = 0; q < Q; q++) begin
+      t.mode[q] = HITS_NONE;
+      t.status[q][2] = 1'b1;
+    end
+    expect_count[COUNT_EXPIRED_TRIGGERS] = 2;
+    wait_idle(2000);
+    for (int q = 0; q < Q; q++) begin
+      if (reads_accepted[q] != 0) begin
+        fail($sformatf("q%0d read the ring for a window with an unwritten index entry", q));
+      end
+    end
+
+    set_window(1, 1);
     wait_crossing(60);
     reads_before = reads_accepted[3];
     lookup_error_next[3] = 1'b1;
@@ -1555,12 +1622,14 @@ module tb_matcher;
     end_test();
   endtask
 
-  // Quadrant 0 cannot write its event FIFO until the triggers have aged past 960 crossings.
+  // Quadrant 0 cannot write its event FIFO until the triggers have aged past 960 crossings. Its
+  // hold stays valid meanwhile and, once past the expiry age, moves on with the crossing.
   task automatic test_expiry();
     trigger_record group[$];
     int words;
-    int hold_drop_age;
-    int last_hold;
+    int hold_age;
+    int hold_peak;
+    bit hold_dropped;
     bit sticky_seen;
     bit blocked;
     begin_test("expiry at age 960");
@@ -1603,16 +1672,17 @@ module tb_matcher;
     end
     expect_count[COUNT_EXPIRED_TRIGGERS] = group.size();
 
-    // hold released and sticky bit set around age 960
-    hold_drop_age = -1;
-    last_hold = -1;
+    // hold kept, sticky bit set around age 960
+    hold_peak = 0;
+    hold_dropped = 1'b0;
     sticky_seen = 1'b0;
     while (now_crossing() < group[0].tag + EXPIRY_AGE + 20) begin
       @(negedge clk);
-      if (hold_valid[0]) begin
-        last_hold = int'(hold_tag[0]);
-      end else if ((hold_drop_age < 0) && (last_hold >= 0)) begin
-        hold_drop_age = modulo(now_crossing() - last_hold, TAGS);
+      hold_age = age_of(hold_tag[0]);
+      if (!hold_valid[0]) begin
+        hold_dropped = 1'b1;
+      end else if (hold_age > hold_peak) begin
+        hold_peak = hold_age;
       end
       if (!sticky_seen
           && u_dut.u_fifo.u_entries.memory[group[0].slot%TRIGGER_DEPTH][EXPIRED_BIT]) begin
@@ -1626,8 +1696,12 @@ module tb_matcher;
     if (!sticky_seen) begin
       fail("sweep never set the expired bit");
     end
-    if (hold_drop_age != EXPIRY_AGE) begin
-      fail($sformatf("quadrant 0 hold released at age %0d", hold_drop_age));
+    if (hold_dropped) begin
+      fail("quadrant 0 released its hold while a trigger was unfinished");
+    end
+    // the hold steps to 961 with the crossing and is pulled back to 960 in the next cycle
+    if ((hold_peak < EXPIRY_AGE) || (hold_peak > EXPIRY_AGE + 1)) begin
+      fail($sformatf("quadrant 0 hold reached age %0d", hold_peak));
     end
     count_checked[COUNT_HIT_CORRECTED] = 1'b0;
     count_checked[COUNT_HIT_UNCORRECTABLE] = 1'b0;
@@ -1853,13 +1927,15 @@ module tb_matcher;
     send_request = 1'b1;
     hold_reset   = 1'b0;
     wait_cycles(2);
+    // its window lies before the reset, so it is expired
     if (triggers.size() != 1 || triggers[0].accept_cycle != 0) begin
       fail("trigger not taken in the first cycle after reset");
     end else begin
       for (int q = 0; q < Q; q++) begin
         triggers[0].mode[q] = HITS_NONE;
-        triggers[0].status[q][3] = 1'b1;
+        triggers[0].status[q][2] = 1'b1;
       end
+      expect_count[COUNT_EXPIRED_TRIGGERS] = 1;
     end
     wait_crossing(50);
     send_trigger(20);
@@ -1910,6 +1986,126 @@ module tb_matcher;
     expect_count[COUNT_EXPIRED_TRIGGERS] = 2;
     count_checked[COUNT_HIT_CORRECTED] = 1'b0;
     count_checked[COUNT_HIT_UNCORRECTABLE] = 1'b0;
+    end_test();
+  endtask
+
+  // The trigger ahead of an overflow record keeps one engine busy while the builder frames
+  // everything before it. Once that engine writes its marker the head consumer pops the trigger
+  // and the record as fast as it can, and a new trigger takes the record's slot. The engine must
+  // have skipped the record by then, or it would search the new trigger in the record's turn,
+  // which the marker order check and watch_searches report. Returns the cycles between the
+  // engine passing the record and the slot becoming free.
+  task automatic record_behind_busy_engine(input bit held_reads, output int margin);
+    localparam int BUSY = 1;
+    trigger_record ahead;
+    int record_index;
+    int reuse_index;
+    bit at_record;
+    int skip_cycle;
+    int pop_cycle;
+    bit reused;
+
+    margin = -1;
+
+    // fill the FIFO with narrow triggers, the last one wide and full of hits in one quadrant
+    for (int q = 0; q < Q; q++) begin
+      pop_chance[q] = 100;
+    end
+    head_stall = 1'b1;
+    set_window(1, 1);
+    for (int k = 0; k < TRIGGER_DEPTH - 1; k++) begin
+      if (k == 5) begin
+        hit_chance[BUSY] = 900;
+      end
+      send_trigger(20);
+    end
+    set_window(7, 7);
+    send_trigger(20);
+    ahead = last_trigger();
+    hit_chance[BUSY] = 100;
+    set_window(1, 1);
+    send_trigger(20);
+    if (!record_valid) begin
+      fail("no overflow record behind a full FIFO");
+    end
+
+    // slow the busy engine down in its search of the trigger ahead, by holding its ring reads
+    // or by draining its event FIFO slowly
+    while ((engine_pointer[BUSY] != POINTER_W'(ahead.slot))
+           || (u_dut.g_quadrant[BUSY].u_engine.control_r.state != fv_matcher_pkg::ENGINE_READ))
+    begin
+      @(negedge clk);
+    end
+    if (held_reads) begin
+      ready_stall[BUSY] = 1'b1;
+    end else begin
+      pop_chance[BUSY] = 10;
+    end
+    head_stall  = 1'b0;
+    head_chance = 100;
+    while (record_valid) begin
+      @(negedge clk);
+    end
+    record_index = record.slot;
+    reuse_index  = record_index + TRIGGER_DEPTH;
+    if (record_index != ahead.slot + 1) begin
+      fail($sformatf("record placed at %0d, the trigger ahead at %0d", record_index, ahead.slot));
+    end
+
+    // refill every free place with a trigger until one has taken the record's slot
+    at_record = 1'b0;
+    skip_cycle = -1;
+    pop_cycle = -1;
+    reused = 1'b0;
+    for (int waited = 0; !reused && (waited < 20000); waited++) begin
+      @(negedge clk);
+      if ((occupancy < TRIGGER_DEPTH) && !record_valid && !send_request && !trigger_valid) begin
+        send_request = 1'b1;
+        send_age = 20;
+        send_type = int'(TRIGGER_EXTERNAL);
+      end
+      if (held_reads && ready_stall[BUSY] && (occupancy == TRIGGER_DEPTH)
+          && (entries[0].trigger == ahead)) begin
+        ready_stall[BUSY] = 1'b0;
+      end
+      if (!held_reads && (engine_pointer[BUSY] != POINTER_W'(ahead.slot))) begin
+        pop_chance[BUSY] = 100;
+      end
+      if (engine_pointer[BUSY] == POINTER_W'(record_index)) begin
+        at_record = 1'b1;
+      end else if (at_record && (skip_cycle < 0)) begin
+        skip_cycle = cycle;
+      end
+      if (head_pop && head.overflow && (int'(head.slot) == record_index % TRIGGER_DEPTH)) begin
+        pop_cycle = cycle;
+      end
+      foreach (triggers[i]) begin
+        reused |= triggers[i].placed && (triggers[i].slot == reuse_index);
+      end
+    end
+    if (!reused) begin
+      fail("no trigger took the record's slot");
+    end else if (skip_cycle < 0) begin
+      fail("the busy engine had not skipped the record when its slot was written again");
+    end else begin
+      margin = pop_cycle + 1 - skip_cycle;
+      if (margin < 1) begin
+        fail($sformatf("record freed %0d cycles before the busy engine skipped it", 1 - margin));
+      end
+    end
+    wait_idle(20000);
+  endtask
+
+  task automatic test_record_behind_busy_engine();
+    int slow_pop_margin;
+    int held_read_margin;
+    begin_test("overflow record framed while an engine is busy");
+    wait_crossing(40);
+    record_behind_busy_engine(1'b0, slow_pop_margin);
+    record_behind_busy_engine(1'b1, held_read_margin);
+    $display("record slot freed %0d cycles after the skip with slow event FIFO pops",
+             slow_pop_margin);
+    $display("record slot freed %0d cycles after the skip with held ring reads", held_read_margin);
     end_test();
   endtask
 
@@ -2030,6 +2226,8 @@ module tb_matcher;
     if ((only < 0) || (only == 18)) test_reset_in_traffic();
     test_count = 23;
     if ((only < 0) || (only == 23)) test_expire_during_search();
+    test_count = 24;
+    if ((only < 0) || (only == 24)) test_record_behind_busy_engine();
     test_count = 19;
     if ((only < 0) || (only == 19)) test_random(101, 4000, 25, 1'b0);
     test_count = 20;

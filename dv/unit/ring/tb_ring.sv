@@ -5,7 +5,15 @@ module tb_ring;
 
   localparam int D = READOUT_DELAY;
   localparam int SERVE_LIMIT = 4;  // crossings a retire request may wait for the slot
-  localparam int TESTS = 9;
+  localparam int TESTS = 11;
+  localparam int YOUNGER_SPAN = 16;  // crossings read from the hold of a younger trigger on
+
+  // Mirror of the drop table's triplicated word, for upset injection
+  typedef struct packed {
+    loss_range_t [LOSS_RANGES-1:0]  range;
+    logic [$clog2(LOSS_RANGES)-1:0] newest;
+    logic [TAG_W-1:0]               limit;
+  } drop_table_t;
 
   // CLOCK
   logic clk;
@@ -90,11 +98,13 @@ module tb_ring;
   int burst_rate;  // per mille of cycles that start a burst
   int burst_length;
   int tag_spread;  // crossings a hit may lag behind its earliest write crossing
-  int read_mode;  // 0 none, 1 live entries, 2 same bank as the write, 3 held crossing
+  int read_mode;  // 0 none, 1 live entries, 2 same bank as the write, 3 held crossing,
+                  // 4 crossings of younger pending triggers
   int read_rate;
   int serve_rate;  // percent of phase-1 slots that serve a waiting retire request
   int error_rate;  // percent of retire responses made uncorrectable
   int upset_rate;  // per mille of cycles with one flipped register copy
+  bit table_upsets;  // flips go to the drop table only, live ranges first
 
   // Inputs set by the tests take effect at the next falling edge
   config_t settings;
@@ -116,6 +126,8 @@ module tb_ring;
   logic [RING_ADDR_W-1:0] engine_address;
   bit engine_refused;
   int held_cursor;
+  logic [TAG_W-1:0] engine_crossing;
+  logic [TAG_W-1:0] younger_holds[$];
 
   // MODEL STATE
   logic [RING_PTR_W-1:0] m_write;
@@ -136,6 +148,7 @@ module tb_ring;
   hit_codeword_t m_read_data2;
   bit m_drop_valid;
   logic [TAG_W-1:0] m_drop_tag;
+  logic [TAG_W-1:0] m_limit;  // leaving limit of the last cycle, as the table applies it
   loss_range_t m_table[LOSS_RANGES];
   logic [$clog2(LOSS_RANGES)-1:0] m_newest;
   bit m_low;
@@ -166,6 +179,7 @@ module tb_ring;
   int unwritten_responses;
   int error_responses;
   int upsets;
+  int live_range_flips;
   int coverage_checks;
 
   // CHECKS
@@ -298,11 +312,15 @@ module tb_ring;
     end
   endtask
 
+  // A hold older than the expiry age stops retirement at that age.
   function automatic logic [TAG_W-1:0] model_target();
     logic [TAG_W-1:0] hold_age;
 
     hold_age = age(tag, hold_tag);
-    if (hold_valid && (int'(hold_age) > retention()) && (int'(hold_age) <= EXPIRY_AGE)) begin
+    if (hold_valid && (int'(hold_age) > EXPIRY_AGE)) begin
+      return tag - TAG_W'(EXPIRY_AGE);
+    end
+    if (hold_valid && (int'(hold_age) > retention())) begin
       return hold_tag;
     end
     return tag - TAG_W'(retention());
@@ -325,6 +343,7 @@ module tb_ring;
     m_read_known2 = 1'b0;
     m_drop_valid = 1'b0;
     m_drop_tag = '0;
+    m_limit = '0;
     foreach (m_table[i]) m_table[i] = '0;
     m_newest = 0;
     m_low = 1'b0;
@@ -338,7 +357,6 @@ module tb_ring;
     bit accept_write;
     bit drop;
     bit accept_read;
-    logic [TAG_W-1:0] limit;
     logic [RING_PTR_W-1:0] write_next;
     int response_distance;
     int live_distance;
@@ -354,7 +372,6 @@ module tb_ring;
     accept_write = write_accepted();
     drop = write_valid && !accept_write;
     accept_read = read_valid && read_ready;
-    limit = expected_crossing() - TAG_W'(D);
 
     // read pipeline
     m_read_stage2 = m_read_stage1;
@@ -366,9 +383,11 @@ module tb_ring;
     if (accept_read) accepted_reads++;
 
     // drop table, then the new drop
-    model_table(limit);
+    // the table takes its limit a cycle late, two crossings ahead until retirement starts
+    model_table(m_limit);
+    m_limit = m_started ? m_crossing - TAG_W'(D) : tag + 2'd2;
     m_drop_valid = drop;
-    m_drop_tag   = write_codeword.hit.tag;
+    m_drop_tag = write_codeword.hit.tag;
     if (drop) begin
       drops++;
       pending_drop_tag.push_back(write_codeword.hit.tag);
@@ -465,8 +484,25 @@ module tb_ring;
     if (retire_response.error) error_responses++;
   endtask
 
+  // One read of the hits written during a crossing that has already ended.
+  task automatic read_crossing(input logic [TAG_W-1:0] crossing);
+    int held;
+    logic [RING_PTR_W-1:0] offset;
+
+    if (!index_written[crossing] || !index_written[crossing+1'b1]) return;
+    if (age(tag, crossing) == 0) return;
+    held = distance(index_pointer[crossing], index_pointer[crossing+1'b1]);
+    if (held == 0) return;
+    offset = RING_PTR_W'(held_cursor % held);
+    engine_pending = 1'b1;
+    engine_address = RING_ADDR_W'(index_pointer[crossing] + offset);
+    engine_crossing = crossing;
+    held_cursor++;
+  endtask
+
   task automatic drive_read();
     int occupancy;
+    int pick;
 
     occupancy = distance(m_retire, m_write);
     if (!engine_pending && (read_mode != 0) && ($urandom_range(99) < read_rate)) begin
@@ -484,17 +520,13 @@ module tb_ring;
                 RING_ADDR_W'(m_write - RING_PTR_W'(2 * $urandom_range((occupancy / 2) - 1) + 2));
           end
         end
+        3: begin
+          read_crossing(hold_tag);
+        end
         default: begin
-          if (index_written[hold_tag] && index_written[hold_tag+1'b1]) begin
-            int held;
-            logic [RING_PTR_W-1:0] offset;
-            held = distance(index_pointer[hold_tag], index_pointer[hold_tag+1'b1]);
-            if (held > 0) begin
-              offset = RING_PTR_W'(held_cursor % held);
-              engine_pending = 1'b1;
-              engine_address = RING_ADDR_W'(index_pointer[hold_tag] + offset);
-              held_cursor++;
-            end
+          if (younger_holds.size() != 0) begin
+            pick = $urandom_range(younger_holds.size() - 1);
+            read_crossing(younger_holds[pick] + TAG_W'($urandom_range(YOUNGER_SPAN - 1)));
           end
         end
       endcase
@@ -504,6 +536,29 @@ module tb_ring;
     read_address = engine_pending ? engine_address : 'x;
   endtask
 
+  // A flip in one copy of the drop table, in the valid bit of a live range when there is one.
+  task automatic flip_drop_table(input int copy);
+    drop_table_t word;
+    logic [$bits(drop_table_t)-1:0] bits;
+    int live[$];
+    int entry;
+
+    word = dut.u_drop_table.u_table.copy_r[copy];
+    for (int i = 0; i < LOSS_RANGES; i++) begin
+      if (word.range[i].valid) live.push_back(i);
+    end
+    if (live.size() != 0 && $urandom_range(1) == 0) begin
+      entry = live[$urandom_range(live.size()-1)];
+      word.range[entry].valid ^= 1'b1;
+      live_range_flips++;
+    end else begin
+      bits = word;
+      bits[$urandom_range($bits(drop_table_t)-1)] ^= 1'b1;
+      word = bits;
+    end
+    dut.u_drop_table.u_table.copy_r[copy] = word;
+  endtask
+
   task automatic inject_upset();
     int which;
     int copy;
@@ -511,7 +566,7 @@ module tb_ring;
 
     // Two upsets in consecutive cycles could hit one register twice before it is repaired.
     if ($urandom_range(999) >= upset_rate || !rst_n || m_upset_step) return;
-    which = $urandom_range(5);
+    which = table_upsets ? 6 : $urandom_range(6);
     copy = $urandom_range(TMR_COPIES - 1);
     position = $urandom_range(RING_PTR_W + TAG_W + 2);
     case (which)
@@ -520,11 +575,21 @@ module tb_ring;
       2: dut.u_crossing.copy_r[copy][position%(TAG_W+1)] ^= 1'b1;
       3: dut.u_request.copy_r[copy][position%(TAG_W+1)] ^= 1'b1;
       4: dut.u_response.copy_r[copy][position] ^= 1'b1;
-      default: dut.u_read_stage.copy_r[copy][position%3] ^= 1'b1;
+      5: dut.u_read_stage.copy_r[copy][position%3] ^= 1'b1;
+      default: flip_drop_table(copy);
     endcase
     m_upset = 1'b1;
     upsets++;
   endtask
+
+  // Live entries lie from the retire pointer up to the write pointer.
+  function automatic bit live_address(input logic [RING_ADDR_W-1:0] address);
+    int behind;
+
+    behind = int'(RING_ADDR_W'(m_write[RING_ADDR_W-1:0] - address));
+    if (behind == 0) behind = RING_DEPTH;
+    return behind <= distance(m_retire, m_write);
+  endfunction
 
   // One clock cycle: inputs change at the falling edge, checks follow once they settle.
   task automatic step();
@@ -555,6 +620,12 @@ module tb_ring;
       engine_pending = 1'b0;
       if (read_mode == 3) begin
         `CHECK_EQUAL("write crossing of the held entry", m_memory_crossing[read_address], hold_tag)
+      end
+      if (read_mode == 4) begin
+        `CHECK_EQUAL("write crossing of the pending entry", m_memory_crossing[read_address],
+                     engine_crossing)
+        if (!live_address(read_address))
+          mismatch("pending entry", $sformatf("%0h retired", read_address), "live");
       end
     end
     if (!rst_n) engine_pending = 1'b0;
@@ -590,6 +661,8 @@ module tb_ring;
     serve_rate = 50;
     error_rate = 0;
     upset_rate = 0;
+    table_upsets = 1'b0;
+    younger_holds.delete();
     hold_valid_next = 1'b0;
     hold_tag_next = '0;
     burst_left = 0;
@@ -616,6 +689,7 @@ module tb_ring;
     unwritten_responses = 0;
     error_responses = 0;
     upsets = 0;
+    live_range_flips = 0;
     coverage_checks = 0;
     $display("test %s", name);
     defaults();
@@ -626,6 +700,8 @@ module tb_ring;
              accepted_reads, refused_reads, moves, unwritten_responses, error_responses);
     $display("  drops %0d, ranges opened %0d, widened %0d, clipped %0d, left %0d, upsets %0d",
              drops, openings, widenings, clips, leavings, upsets);
+    if (live_range_flips != 0)
+      $display("  flipped valid bits of live drop ranges %0d", live_range_flips);
     if (!goal) begin
       test_errors++;
       errors++;
@@ -722,6 +798,8 @@ module tb_ring;
     bit passed_hold;
     bit retired_after_release;
     bit retired_after_expiry;
+    bit kept_to_expiry;
+    bit followed_expiry;
 
     begin_test("hold", 44);
     apply_reset(2);
@@ -746,7 +824,8 @@ module tb_ring;
     read_mode = 1;
     wait_retired(held_end, retention() + 2 * SERVE_LIMIT + 2, retired_after_release);
 
-    // a hold kept past the expiry age stops protecting its crossing
+    // A hold kept past the expiry age gives up its own crossing, but retirement then stops at
+    // the expiry age rather than jumping to the retention horizon.
     held = tag - 10'd5;
     hold_tag_next = held;
     hold_valid_next = 1'b1;
@@ -757,12 +836,93 @@ module tb_ring;
     end
     held_end = index_pointer[held+1'b1];
     wait_retired(held_end, 2 * SERVE_LIMIT + 10, retired_after_expiry);
+    kept_to_expiry = 1'b1;
+    for (int i = 0; i < 2 * 40; i++) begin
+      step();
+      if (newer(retire_pointer, index_pointer[tag-TAG_W'(EXPIRY_AGE)])) kept_to_expiry = 1'b0;
+    end
+    followed_expiry = age(tag, retire_crossing) <= TAG_W'(EXPIRY_AGE + 2 * SERVE_LIMIT + 2);
     hold_valid_next = 1'b0;
     run_crossings(20);
+    end_test("hold",
+             !passed_hold && retired_after_release && retired_after_expiry && kept_to_expiry
+             && followed_expiry && (accepted_reads > 200),
+             "held crossing kept and read, released, retirement stopped at the expiry age");
+  endtask
+
+  // Data of a younger pending trigger must not be retired while it waits. Only crossings that
+  // have begun since the oldest one in play are checked.
+  task automatic check_younger_kept(input logic [TAG_W-1:0] oldest);
+    foreach (younger_holds[i]) begin
+      logic [TAG_W-1:0] crossing;
+      logic [RING_PTR_W-1:0] first_entry;
+
+      crossing = younger_holds[i];
+      first_entry = index_pointer[crossing];
+      if ((age(tag, crossing) < age(tag, oldest)) && newer(retire_pointer, first_entry)) begin
+        mismatch($sformatf("retire pointer past crossing %0h", crossing), $sformatf(
+                 "%0h", retire_pointer), $sformatf("%0h at most", first_entry));
+      end
+    end
+  endtask
+
+  // The engine holds an old trigger past the expiry age while two younger ones wait behind it,
+  // then moves on to each in turn. Their crossings are read throughout.
+  task automatic test_hold_past_expiry();
+    logic [TAG_W-1:0] oldest;
+    logic [TAG_W-1:0] first;
+    logic [TAG_W-1:0] second;
+    bit followed_expiry;
+    bit held_first;
+    bit retired_first;
+    bit retired_second;
+
+    begin_test("hold_past_expiry", 111);
+    apply_reset(2);
+    write_rate = 30;
+    run_crossings(40);
+
+    oldest = tag - 10'd5;
+    first = oldest + 10'd200;
+    second = oldest + 10'd400;
+    younger_holds = '{first, second};
+    hold_tag_next = oldest;
+    hold_valid_next = 1'b1;
+    read_mode = 4;
+    read_rate = 60;
+    repeat (2 * 995) begin
+      step();
+      check_younger_kept(oldest);
+    end
+    followed_expiry = (age(tag, retire_crossing) >= TAG_W'(EXPIRY_AGE)) &&
+        (age(tag, retire_crossing) <= TAG_W'(EXPIRY_AGE + 2 * SERVE_LIMIT + 2));
+
+    // the engine moves on to the first younger trigger
+    hold_tag_next = first;
+    for (int i = 0; i < 2 * 100; i++) begin
+      step();
+      check_younger_kept(first);
+    end
+    held_first = retire_crossing == first;
+
+    // then to the second, which releases the first
+    hold_tag_next = second;
+    younger_holds = '{second};
+    wait_retired(index_pointer[first+1'b1], 2 * SERVE_LIMIT + 2, retired_first);
+    for (int i = 0; i < 2 * 100; i++) begin
+      step();
+      check_younger_kept(first);
+    end
+
+    // and finishes
+    hold_valid_next = 1'b0;
+    younger_holds.delete();
+    read_mode = 1;
+    wait_retired(index_pointer[second+1'b1], retention() + 2 * SERVE_LIMIT + 2, retired_second);
     end_test(
-        "hold",
-        !passed_hold && retired_after_release && retired_after_expiry && (accepted_reads > 200),
-        "held crossing kept and read, retired after release and after expiry");
+        "hold_past_expiry",
+        followed_expiry && held_first && retired_first && retired_second && (accepted_reads > 200),
+        "younger crossings kept and read past the old hold's expiry, retired after release");
   endtask
 
   task automatic test_ring_full();
@@ -841,8 +1001,38 @@ module tb_ring;
     burst_rate = 5;
     upset_rate = 20;
     error_rate = 10;
-    run_crossings(3000);
+    run_crossings(4000);
     end_test("upsets", upsets > 100, "single-copy upsets voted out and counted");
+  endtask
+
+  // Flips in single copies of the drop table while it holds live ranges.
+  task automatic test_drop_table_upsets();
+    begin_test("drop_table_upsets", 121);
+    apply_reset(2);
+    settings.latency = 480;
+    settings.window_before = 7;
+    settings.window_after = 7;
+    settings.search_late_bound = 15;
+    settings.ring_busy_free = 200;
+    tag_spread = 15;
+    write_rate = 0;
+    burst_rate = 30;
+    burst_length = 80;
+    table_upsets = 1'b1;
+    upset_rate = 20;
+    for (int episode = 0; episode < 3; episode++) begin
+      hold_tag_next   = tag - 10'd4;
+      hold_valid_next = 1'b1;
+      run_crossings(900);
+      hold_valid_next = 1'b0;
+      run_crossings(300);
+    end
+    upset_rate = 0;
+    burst_rate = 0;
+    run_crossings(600);
+    end_test("drop_table_upsets",
+             (drops > 300) && (live_range_flips > 20) && (coverage_checks > 10000),
+             "live drop ranges kept through single-copy flips, each counted");
   endtask
 
   task automatic test_quiet_ring();
@@ -895,6 +1085,8 @@ module tb_ring;
     test_reset_traffic();
     test_upsets();
     test_quiet_ring();
+    test_hold_past_expiry();
+    test_drop_table_upsets();
     $finish(0);
   end
 
