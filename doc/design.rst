@@ -172,20 +172,26 @@ the next cycle. Only the bank select lies between the macro outputs and ``read_d
 are valid two cycles after acceptance (``a_read_returns``).
 
 **Retirement.** One retire request is always outstanding, and its tag is recomputed whenever a
-response returns. The tag is the engine's hold if the hold is older than ``tag - R`` and at most
-960 crossings old, and ``tag - R`` otherwise. The retention
-``R = LATENCY + before + after + L_search + D + 2`` is formed from the current settings. The
+response returns. The tag is the engine's hold if the hold is older than ``tag - R``, and
+``tag - R`` otherwise. A hold older than 960 crossings gives ``tag - 960`` instead. Retirement then
+stops at the expiry age, and the data of the younger triggers waiting behind the old one is kept.
+The retention ``R = LATENCY + before + after + L_search + D + 2`` is formed from the current
+settings. The
 response is registered (``response_r``) and applied in the next cycle. The retire pointer moves to
 the returned pointer only if the entry is correct and written and its distance behind the write
 pointer is at most the occupancy, so it moves neither backward nor past the write pointer.
 ``o_retire_crossing`` holds the crossing of the last move. Until the first move it reads
 ``tag + D + 1``, so that no loss range can leave before retirement has started.
 
-**Drop table.** ``fv_ring_drop_table`` holds four ranges of first and last tag. A drop joins the
-newest range when it lies inside it or one crossing past its last tag, and also when no entry is
-free. In every cycle a range whose last tag is older than ``retire_crossing - D`` leaves, and a
-range that stays has its first tag clipped up to that limit. ``o_ring_low`` is registered from the
-free-entry count against ``RING_BUSY_FREE``.
+**Drop table.** ``fv_ring_drop_table`` holds four ranges of first and last tag in a triplicated
+register, as the late-loss table does, because one flipped valid bit would lose a drop flag. A
+drop joins the newest range when it lies inside it or one crossing past its last tag, and also
+when no entry is free. In every cycle a range whose last tag is older than ``retire_crossing - D``
+leaves, and a range that stays has its first tag clipped up to that limit. The limit is kept in
+the same register and applied one cycle late, so a range may stay one cycle longer. Before the
+first retire move the ring gives the table a limit two crossings ahead of the current one, which
+is still ahead after a tag step. ``o_ring_low`` is registered from the free-entry count against
+``RING_BUSY_FREE``.
 
 Trigger matcher
 ---------------
@@ -233,11 +239,18 @@ State                    Action
 =======================  ===============================================================
 
 ``L`` here is the search late bound captured in the entry. The hold assumes the widest window
-before ``T`` (7 crossings), so a later trigger with a wider window is still covered. The compare
-order is entry error, expiry, index error (uncorrectable or unwritten entry, or a reversed range),
-end at or behind the retire pointer (expired, no reads), then start behind it (clamped, expired).
-An empty range ends with a clean marker. The reasons for these rules and for the index write rule
-are given in the notes Protocol models and Design review. A search whose entry expires or turns
+before ``T`` (7 crossings), so a later trigger with a wider window is still covered. The hold
+stays valid until the engine takes the next trigger or finds the FIFO empty, also while a marker
+waits for a credit. Once it is older than 960 crossings it follows ``tag - 960``, so that a long
+wait cannot wrap it round to a young tag.
+
+An index entry that was not written since reset belongs to a window reaching back before the
+reset. Its lookup expires the trigger, and its error flag is ignored because the RAM holds no valid
+code there. The compare order is entry error, expiry, a failed lookup (an unwritten entry, or an
+uncorrectable one with the index error, and no reads), a reversed range (index error), end at or
+behind the retire pointer (expired, no reads), then start behind it (clamped, expired). An empty
+range ends with a clean marker. The reasons for these rules and for the index write rule are given
+in the notes Protocol models and Design review. A search whose entry expires or turns
 uncorrectable is stopped once its reads in flight have returned.
 
 ``fv_hit_filter`` registers each returned word, checks it by SECDED, filters its tag against
@@ -328,7 +341,8 @@ The clock period is 12.5 ns. We keep the logic between registers short in each u
 * Collector. Merge, stamp extension and the on-time check with encoding each take a stage. The
   index output goes straight into ``rdata_r`` and is decoded in the next stage.
 * Ring. Only the bank select lies between the macro outputs and ``read_data_r``
-  (``fv_ring_manager`` allows for a slow-corner access of 6.5 ns).
+  (``fv_ring_manager`` allows for a slow-corner access of 6.5 ns). The drop table registers its
+  leaving limit, which keeps the vote and subtraction of the retire crossing off its ranges.
 * Matcher. Trigger FIFO words are decoded into registers (``entry_r``, ``head_r``) before the
   engines and the framer use them, which keeps the six-port array multiplexer and the decoder off
   their state logic. ``fv_hit_filter`` checks, filters and re-encodes in the cycle after
@@ -378,11 +392,11 @@ phase, tag, crossings, BCID           triplicated, reset through  ``fv_timing``
                                       the next value
 configuration, search late bound      triplicated, rewritten in   ``fv_config``
                                       every cycle
-late-loss ranges                      triplicated                 ``fv_loss_table``
+drop and late-loss ranges             triplicated                 ``fv_ring_drop_table``,
+                                                                  ``fv_loss_table``
 stored words                          SECDED                      table below
 command word                          distance-4 code             ``fv_command_decode``
-drop ranges, late reporter book       none                        ``fv_ring_drop_table``,
-                                                                  ``fv_late_reporter``
+late reporter book                    none                        ``fv_late_reporter``
 data in flight                        none                        pixel latches, column bus,
                                                                   merge and hit registers,
                                                                   link word, CRC
@@ -402,8 +416,8 @@ timing                   12         phase, counters (tag, crossings, BCID), comm
 column readout           16         token and bus valid bit of each column
 collector, per quadrant  6          four column FIFO pointer pairs, merge pointer and pipeline
                                     valid bits, index read stages and retire wait count
-ring, per quadrant       6          write pointer, retire pointer, retire crossing, retire request,
-                                    retire response, read stages
+ring, per quadrant       7          write pointer, retire pointer, retire crossing, retire request,
+                                    retire response, read stages, drop table
 matcher                  26         FIFO pointers, overflow record, four late-loss tables, and per
                                     engine its state and pointer, hold, search pointers, credits
                                     and result
@@ -413,7 +427,7 @@ configuration            37         settings, search late bound, 16 mask and 16 
                                     I2C target, two line filters
 =======================  =========  ===============================================================
 
-With four quadrants this makes 146 instances. The SECDED codes are extended Hamming codes from
+With four quadrants this makes 150 instances. The SECDED codes are extended Hamming codes from
 ``fv_secded_enc`` and ``fv_secded_dec``, with the width given by ``secded_code_w`` in ``fv_pkg``.
 
 =============  ======  =========================  ======================  ======================
@@ -458,7 +472,8 @@ Signal              From, to            Timing
 ``lookup_request``  engine, collector   as for ``retire_request``
 ``read_valid``      engine, ring        refused on a bank clash with a write, data
                                         two cycles after acceptance
-``hold_tag``        engine, ring        ``T - 7 + D``, dropped at age 960
+``hold_tag``        engine, ring        ``T - 7 + D`` until the engine moves on,
+                                        follows ``tag - 960`` past that age
 ``trigger``         timing, matcher     with ``ec0`` and ``link_reset``, five cycles
                     and builder         after the decode cycle, at most one trigger
                                         per crossing
@@ -480,7 +495,11 @@ in flight, and the FIFO cannot overflow.
 after the last frame of a record. For a trigger entry the four engines have written their end
 markers by then, because the reader needs all four before the trailer. Engines write no marker for
 an overflow record, and ``fv_trigger_fifo`` does not compare the engine pointers, so nothing in the
-freeing logic waits for an engine to pass a record (see Open points).
+freeing logic waits for an engine to pass a record (see Open points). The engine skips a record two
+cycles after it writes the marker of the trigger ahead. The builder needs at least five cycles from
+that marker to the pop of the record: one to write the event word, one to take it, and three for
+the head to pop the trigger and show the record. The matcher testbench pops as fast as this and
+finds the record's slot freed three cycles after the engine has passed it.
 
 Counter sources
 ---------------
@@ -523,15 +542,6 @@ Open points
 
 * ``fv_trigger_fifo`` frees an entry on the builder pointer alone. The engine pointers are not
   compared, so the rule that an entry is freed only when the builder and every engine have passed
-  it is not implemented. The RTL relies on an engine skipping a record two cycles after reaching
-  it, before the builder can have taken the marker ahead, and on the assertion
-  ``a_engine_not_behind_head`` to catch a violation.
-* ``engine_expired`` in ``fv_matcher_pkg`` gives up a search once the hold (``T - 7 + D``) is 960
-  old, that is at an ``age(T)`` of 956, four crossings before the expiry age in the interface
-  specification (section Triggers).
-* The index-error bit is also set for unwritten index entries and reversed ranges, where the
-  interface specification (section Link) names only uncorrectable entries.
-* An uncorrectable event word or held hit sets the hit-error bit but not the quadrant bit in
-  trailer status bits 15:12.
-* The drop table is in plain flops, while the late-loss table, which carries the same kind of
-  information, is triplicated.
+  it is not implemented. The RTL relies on the three-cycle margin given under Inter-unit timing,
+  and on the assertion ``a_engine_not_behind_head`` to catch a violation.
+
