@@ -3,7 +3,10 @@ module fv_column_fifo #(
     parameter int DEPTH = 4
 ) (
     input  logic                                         i_clk,
+    // The pointers take the per-copy resets, and only the assertions read the voted one.
+    // verilator lint_off UNUSEDSIGNAL
     input  logic                                         i_rst_n,
+    // verilator lint_on UNUSEDSIGNAL
     input  logic                [fv_pkg::TMR_COPIES-1:0] i_rst_tmr_n,
     input  logic                                         i_push,
     input  fv_pkg::column_hit_t                          i_push_hit,

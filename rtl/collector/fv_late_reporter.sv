@@ -12,7 +12,10 @@ module fv_late_reporter (
     input  logic                                    i_check_late,
     input  logic              [  fv_pkg::TAG_W-1:0] i_check_tag,
     input  logic                                    i_drop_valid,
+    // The assertions read the whole drop tag.
+    // verilator lint_off UNUSEDSIGNAL
     input  logic              [  fv_pkg::TAG_W-1:0] i_drop_tag,
+    // verilator lint_on UNUSEDSIGNAL
     output logic                                    o_late_valid,
     output logic              [  fv_pkg::TAG_W-1:0] o_late_tag
 );
@@ -25,30 +28,57 @@ module fv_late_reporter (
   logic [ STAMPS-1:0] pending_nxt;
   logic [ STAMPS-1:0] reported_r;
   logic [ STAMPS-1:0] reported_nxt;
+  logic [ STAMPS-1:0] pending_kept;
+  logic [ STAMPS-1:0] reported_kept;
   logic [ STAMPS-1:0] passed_over;
-  logic [ STAMPS-1:0] pending_by_age;
-  logic [ STAMPS-1:0] oldest_reversed;
+  logic [ STAMPS-1:0] oldest;
+  logic [ STAMPS-1:0] served;
+  logic [ STAMPS-1:0] checked;
+  logic [ STAMPS-1:0] dropped;
   logic [STAMP_W-1:0] oldest_age;
-  logic [STAMP_W-1:0] now_stamp;
+  logic [STAMP_W-1:0] check_age;
+  logic [STAMP_W-1:0] drop_age;
+  logic [  TAG_W-1:0] last_tag_r;
   logic [STAMP_W-1:0] last_late_age_r;
   logic               last_check_valid_r;
   logic               held_valid_r;
   logic               held_valid_nxt;
   logic [  TAG_W-1:0] held_tag_r;
+  logic               check_report;
   logic               emit;
   logic               load;
 
-  assign now_stamp = i_timebase.tag[STAMP_W-1:0];
+  // Isolates the highest set bit. The OR of the higher bits is built in doubling spans, because
+  // synthesis otherwise leaves a gate chain as long as the vector.
+  function automatic logic [STAMPS-1:0] highest_set(input logic [STAMPS-1:0] bits);
+    logic [STAMPS-1:0] above;
+    above = bits >> 1;
+    for (int span = 1; span < STAMPS; span = span * 2) begin
+      above = above | (above >> span);
+    end
+    return bits & ~above;
+  endfunction
+
+  // AGE BOOK
+  // The book holds one bit per age, counted from the tag of the last cycle, so that nothing in it
+  // waits for the new tag. It moves up by one in a strobe cycle, and the tag turning 64 old leaves
+  // at the top, which recycles its stamp.
+  always_ff @(posedge i_clk) begin
+    last_tag_r <= i_timebase.tag;
+  end
+
+  assign check_report = i_check_slot && i_check_late;
+  assign check_age    = last_tag_r[STAMP_W-1:0] - i_check_tag[STAMP_W-1:0];
+  assign drop_age     = last_tag_r[STAMP_W-1:0] - i_drop_tag[STAMP_W-1:0];
 
   // PASSED-OVER CROSSINGS
   // A lowered late bound moves the late tag on by more than one crossing. The crossings in between
   // are reported without a check, because the column readout has already discarded their hits.
+  // The check comes in a strobe cycle, when the book runs one crossing behind.
   always_comb begin
-    for (int stamp = 0; stamp < STAMPS; stamp++) begin
-      logic [STAMP_W-1:0] age;
-      age = now_stamp - STAMP_W'(stamp);
-      passed_over[stamp] = i_check && last_check_valid_r && (age > i_late_age)
-          && (age <= last_late_age_r);
+    for (int age = 0; age < STAMPS; age++) begin
+      passed_over[age] = i_check && last_check_valid_r && (STAMP_W'(age) >= i_late_age)
+          && (STAMP_W'(age) < last_late_age_r);
     end
   end
 
@@ -67,31 +97,25 @@ module fv_late_reporter (
   end
 
   // OLDEST PENDING TAG
-  // Pending tags are kept by stamp and served oldest first, so none can age past the stamp range.
-  always_comb begin
-    for (int age = 0; age < STAMPS; age++) begin
-      pending_by_age[STAMPS-1-age] = pending_r[now_stamp-STAMP_W'(age)];
-    end
-  end
-
-  assign oldest_reversed = pending_by_age & (~pending_by_age + STAMPS'(1));
+  // Pending tags are served oldest first, so none can age past the stamp range.
+  assign oldest = highest_set(pending_r);
 
   always_comb begin
     oldest_age = '0;
-    for (int index = 0; index < STAMPS; index++) begin
-      if (oldest_reversed[index]) begin
-        oldest_age = oldest_age | STAMP_W'(STAMPS - 1 - index);
+    for (int age = 0; age < STAMPS; age++) begin
+      if (oldest[age]) begin
+        oldest_age = oldest_age | STAMP_W'(age);
       end
     end
   end
 
   // OUTPUT
   // The cycle after a lateness check carries its result. A pending tag goes out in any other cycle.
-  assign emit = held_valid_r && !(i_check_slot && i_check_late);
+  assign emit = held_valid_r && !check_report;
   assign load = (pending_r != '0) && (!held_valid_r || emit);
 
-  assign o_late_valid = (i_check_slot && i_check_late) || held_valid_r;
-  assign o_late_tag = (i_check_slot && i_check_late) ? i_check_tag : held_tag_r;
+  assign o_late_valid = check_report || held_valid_r;
+  assign o_late_tag = check_report ? i_check_tag : held_tag_r;
 
   assign held_valid_nxt = load || (held_valid_r && !emit);
 
@@ -105,32 +129,26 @@ module fv_late_reporter (
 
   always_ff @(posedge i_clk) begin
     if (load) begin
-      held_tag_r <= i_timebase.tag - TAG_W'(oldest_age);
+      held_tag_r <= last_tag_r - TAG_W'(oldest_age);
     end
   end
 
-  // TAG BOOK
-  // A stamp is recycled at the start of its crossing, when the tag it stood for turns 64 old.
+  // BOOK UPDATE
+  // A tag served, checked or already reported is not set pending again by a drop or a
+  // passed-over crossing.
+  assign served = load ? oldest : '0;
+
   always_comb begin
-    pending_nxt  = pending_r;
-    reported_nxt = reported_r;
-    if (load) begin
-      pending_nxt[now_stamp-oldest_age]  = 1'b0;
-      reported_nxt[now_stamp-oldest_age] = 1'b1;
-    end
-    if (i_check_slot && i_check_late) begin
-      pending_nxt[i_check_tag[STAMP_W-1:0]]  = 1'b0;
-      reported_nxt[i_check_tag[STAMP_W-1:0]] = 1'b1;
-    end
-    pending_nxt = pending_nxt | (passed_over & ~reported_nxt);
-    if (i_drop_valid && !reported_nxt[i_drop_tag[STAMP_W-1:0]]) begin
-      pending_nxt[i_drop_tag[STAMP_W-1:0]] = 1'b1;
-    end
-    if (i_timebase.phase0) begin
-      pending_nxt[now_stamp]  = 1'b0;
-      reported_nxt[now_stamp] = 1'b0;
+    for (int age = 0; age < STAMPS; age++) begin
+      checked[age] = check_report && (check_age == STAMP_W'(age));
+      dropped[age] = i_drop_valid && (drop_age == STAMP_W'(age));
     end
   end
+
+  assign reported_kept = reported_r | served | checked;
+  assign pending_kept  = ~served & ~checked & (pending_r | ((passed_over | dropped) & ~reported_r));
+  assign reported_nxt  = i_timebase.phase0 ? (reported_kept << 1) : reported_kept;
+  assign pending_nxt   = i_timebase.phase0 ? (pending_kept << 1) : pending_kept;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -158,12 +176,20 @@ module fv_late_reporter (
       i_timebase.tag, i_drop_tag
   ) < TAG_W'(STAMPS / 2)));
 
+  a_tag_steps_in_phase0 :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $past(
+      i_rst_n
+  ) |-> (i_timebase.tag == last_tag_r + TAG_W'(i_timebase.phase0)));
+
+  a_check_in_phase0 :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_check |-> i_timebase.phase0);
+
   a_oldest_pending_served :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) load |-> pending_r[now_stamp-oldest_age]);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) load |-> $onehot(oldest & pending_r));
 
   a_no_pending_tag_expires :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_timebase.phase0 |-> !pending_r[now_stamp]);
+      i_timebase.phase0 |-> !pending_r[STAMPS-1]);
 `endif
 
 endmodule

@@ -36,7 +36,11 @@ module fv_quadrant_collector #(
   localparam int LOCAL_W = $clog2(COLUMNS_PER_QUADRANT);
   localparam int FIRST_COLUMN = QUADRANT * COLUMNS_PER_QUADRANT;
   localparam int CONTROL_W = LOCAL_W + 3;
+
+  // Only the assertions read the age limit.
+  // verilator lint_off UNUSEDPARAM
   localparam int STAMP_AGE_LIMIT = 1 << (STAMP_W - 1);  // a merged hit is younger than this
+  // verilator lint_on UNUSEDPARAM
 
   logic          [COLUMNS_PER_QUADRANT-1:0] fifo_push;
   logic          [COLUMNS_PER_QUADRANT-1:0] fifo_full;

@@ -27,34 +27,53 @@ module fv_column (
 
   localparam int CONTROL_W = ROW_W + 1;
 
-  logic        [          ROWS-1:0]              request;
-  logic        [          ROWS-1:0]              pixel_late;
-  logic        [          ROWS-1:0]              pixel_lost;
-  logic        [          ROWS-1:0][  TDC_W-1:0] pixel_tdc;
-  logic        [          ROWS-1:0][STAMP_W-1:0] pixel_stamp;
-  logic        [          ROWS-1:0]              flags;
+  logic [          ROWS-1:0]              request;
+  logic [          ROWS-1:0]              pixel_late;
+  logic [          ROWS-1:0][  TDC_W-1:0] pixel_tdc;
+  logic [          ROWS-1:0][STAMP_W-1:0] pixel_age;
+  logic [          ROWS-1:0]              flags;
 
-  logic        [          ROWS-1:0]              ahead;
-  logic        [          ROWS-1:0]              candidates;
-  logic        [          ROWS-1:0]              grant;
-  logic        [         ROW_W-1:0]              grant_row;
-  logic                                          read;
+  logic [          ROWS-1:0]              ahead;
+  logic [        2*ROWS-1:0]              first_request;
+  logic [          ROWS-1:0]              grant;
+  logic [         ROW_W-1:0]              grant_row;
+  logic [       STAMP_W-1:0]              grant_age;
+  logic                                   read;
 
-  logic        [         ROW_W-1:0]              token_r;
-  logic        [         ROW_W-1:0]              token_nxt;
-  logic                                          bus_valid_r;
-  logic                                          bus_valid_nxt;
-  column_hit_t                                   bus_hit_r;
-  column_hit_t                                   bus_hit_nxt;
-  logic        [       STAMP_W-1:0]              bus_age;
-  logic                                          bus_late;
-  logic                                          bus_free;
-  logic                                          transfer;
+  logic [         ROW_W-1:0]              token_r;
+  logic [         ROW_W-1:0]              token_nxt;
+  logic                                   bus_valid_r;
+  logic                                   bus_valid_nxt;
+  logic [         ROW_W-1:0]              bus_row_r;
+  logic [         TDC_W-1:0]              bus_tdc_r;
+  logic [         TDC_W-1:0]              grant_tdc;
+  logic [       STAMP_W-1:0]              bus_age_r;
+  logic [       STAMP_W-1:0]              bus_age_nxt;
+  logic                                   bus_late;
+  logic                                   bus_free;
+  logic                                   transfer;
 
-  logic                                          late_r;
-  logic        [COLUMN_COUNT_W-1:0]              flag_count_r;
-  logic        [COLUMN_COUNT_W-1:0]              late_count_r;
-  logic        [COLUMN_COUNT_W-1:0]              lost_count_r;
+  logic                                   late_r;
+  logic [COLUMN_COUNT_W-1:0]              flag_count_r;
+  logic [COLUMN_COUNT_W-1:0]              late_count_r;
+  logic [COLUMN_COUNT_W-1:0]              lost_count_r;
+  logic                                   lost_read_r;
+
+  // Only the assertions read the lost flags, because the tally is formed from the requests.
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [          ROWS-1:0]              pixel_lost;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // Isolates the lowest set bit. The OR of the lower bits is built in doubling spans, because
+  // synthesis turns the usual x & -x into a carry chain as long as the vector.
+  function automatic logic [2*ROWS-1:0] lowest_set(input logic [2*ROWS-1:0] bits);
+    logic [2*ROWS-1:0] below;
+    below = bits << 1;
+    for (int span = 1; span < 2 * ROWS; span = span * 2) begin
+      below = below | (below << span);
+    end
+    return bits & ~below;
+  endfunction
 
   // PIXELS
   for (genvar row = 0; row < ROWS; row++) begin : g_pixel
@@ -65,14 +84,13 @@ module fv_column (
         .i_mask      (i_mask[row]),
         .i_fe_hit    (i_fe_hit[row]),
         .i_fe_tdc    (i_fe_tdc[row]),
-        .i_stamp     (i_stamp),
         .i_late_check(i_late_check),
         .i_late_age  (i_late_age),
         .i_read      (grant[row]),
         .i_lost_clear(i_lost_clear),
         .o_request   (request[row]),
         .o_tdc       (pixel_tdc[row]),
-        .o_stamp     (pixel_stamp[row]),
+        .o_age       (pixel_age[row]),
         .o_late      (pixel_late[row]),
         .o_lost      (pixel_lost[row]),
         .o_lost_count(o_lost_count[row])
@@ -80,26 +98,32 @@ module fv_column (
   end
 
   // BUS REGISTER STATE
-  // A bus hit that turns late in a strobe cycle is withdrawn before the FIFO can take it.
-  assign bus_age  = i_stamp - bus_hit_r.stamp;
-  assign bus_late = i_late_check && bus_valid_r && (bus_age >= i_late_age);
-  assign o_valid  = bus_valid_r && !bus_late;
-  assign o_hit    = bus_hit_r;
-  assign transfer = o_valid && i_ready;
-  assign bus_free = !bus_valid_r || transfer || bus_late;
+  // A bus hit that turns late in a strobe cycle is withdrawn before the FIFO can take it. The bus
+  // keeps the age rather than the stamp, and the stamp is formed from the current tag at the
+  // output, where it stays the same while the hit waits. Outside the strobe cycle the age runs one
+  // ahead.
+  assign bus_late    = i_late_check && bus_valid_r && (bus_age_r >= i_late_age);
+  assign o_valid     = bus_valid_r && !bus_late;
+  assign o_hit.row   = bus_row_r;
+  assign o_hit.tdc   = bus_tdc_r;
+  assign o_hit.stamp = i_stamp - bus_age_r + STAMP_W'(!i_late_check);
+  assign transfer    = o_valid && i_ready;
+  assign bus_free    = !bus_valid_r || transfer || bus_late;
 
   // TOKEN ARBITER
   // Rows at or after the token go first, so the row after the last one served starts the search.
+  // One search runs over the requests ahead of the token followed by all requests, which needs
+  // no wide select on the late-arriving requests.
   always_comb begin
     ahead = '0;
     for (int row = 0; row < ROWS; row++) begin
       ahead[row] = (ROW_W'(row) >= token_r);
     end
-    candidates = ((request & ahead) != '0) ? (request & ahead) : request;
   end
 
-  assign read  = bus_free && (request != '0);
-  assign grant = read ? (candidates & (~candidates + ROWS'(1))) : '0;
+  assign first_request = lowest_set({request, request & ahead});
+  assign read          = bus_free && (request != '0);
+  assign grant         = bus_free ? (first_request[ROWS-1:0] | first_request[2*ROWS-1:ROWS]) : '0;
 
   always_comb begin
     grant_row = '0;
@@ -114,22 +138,35 @@ module fv_column (
 
   // BUS REGISTER
   always_comb begin
-    bus_hit_nxt = '0;
+    grant_tdc = '0;
+    grant_age = '0;
     for (int row = 0; row < ROWS; row++) begin
       if (grant[row]) begin
-        bus_hit_nxt.tdc   = bus_hit_nxt.tdc | pixel_tdc[row];
-        bus_hit_nxt.stamp = bus_hit_nxt.stamp | pixel_stamp[row];
+        grant_tdc = grant_tdc | pixel_tdc[row];
+        grant_age = grant_age | pixel_age[row];
       end
     end
-    bus_hit_nxt.row = grant_row;
   end
 
   assign bus_valid_nxt = read || (bus_valid_r && !transfer && !bus_late);
 
+  // The age steps on at the end of a strobe cycle, as in the latches.
+  always_comb begin
+    bus_age_nxt = read ? grant_age : bus_age_r;
+    if (i_late_check) begin
+      bus_age_nxt = bus_age_nxt + STAMP_W'(1);
+    end
+  end
+
   always_ff @(posedge i_clk) begin
     if (read) begin
-      bus_hit_r <= bus_hit_nxt;
+      bus_row_r <= grant_row;
+      bus_tdc_r <= grant_tdc;
     end
+  end
+
+  always_ff @(posedge i_clk) begin
+    bus_age_r <= bus_age_nxt;
   end
 
   fv_tmr_reg #(
@@ -145,24 +182,28 @@ module fv_column (
   // TALLIES
   assign flags = i_sample ? (i_fe_hit & ~i_mask) : '0;
 
+  // A new hit is lost on every requesting row but the one read, so the count of flagged requests
+  // is taken without waiting for the grant, and the read row is taken off after the register.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       late_r       <= 1'b0;
       flag_count_r <= '0;
       late_count_r <= '0;
       lost_count_r <= '0;
+      lost_read_r  <= 1'b0;
     end else begin
       late_r       <= (pixel_late != '0) || bus_late;
       flag_count_r <= COLUMN_COUNT_W'($countones(flags));
       late_count_r <= COLUMN_COUNT_W'($countones({pixel_late, bus_late}));
-      lost_count_r <= COLUMN_COUNT_W'($countones(pixel_lost));
+      lost_count_r <= COLUMN_COUNT_W'($countones(flags & request));
+      lost_read_r  <= (flags & grant) != '0;
     end
   end
 
   assign o_late            = late_r;
   assign o_flag_count      = flag_count_r;
   assign o_late_count      = late_count_r;
-  assign o_lost_count_step = lost_count_r;
+  assign o_lost_count_step = lost_count_r - COLUMN_COUNT_W'(lost_read_r);
 
   // ASSERTIONS
 `ifndef SYNTHESIS
@@ -193,12 +234,18 @@ module fv_column (
   a_bus_held :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       (o_valid && !i_ready) |=> (bus_valid_r && $stable(
-      bus_hit_r
+      o_hit
   )));
 
   a_bus_withdrawn_only_late :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       (o_valid && !i_ready) |=> (o_valid || bus_late));
+
+  a_lost_tally_matches :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (flags & request & ~grant) == pixel_lost);
+
+  a_lost_read_counted :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) lost_read_r |-> (lost_count_r != '0));
 
   a_late_pulse_after_check :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_late |-> $past(i_late_check));

@@ -53,9 +53,11 @@ module fv_column_readout (
   logic [   COUNT_STEP_W-1:0]                                lost_step;
 
   // TIME BASE
-  // Held hits are checked for lateness in the strobe cycle of every crossing.
+  // Held hits are checked for lateness in the strobe cycle of every crossing. The check leaves out
+  // the reset, which clears every latch at the end of the cycle anyway, to keep the reset tree off
+  // the path from the check through the arbiters.
   assign sample     = i_timebase.phase0 && i_rst_n;
-  assign late_check = sample;
+  assign late_check = i_timebase.phase0;
   assign stamp      = i_timebase.tag[STAMP_W-1:0];
   assign late_age   = STAMP_W'(READOUT_DELAY) + STAMP_W'(i_config.late_bound) + STAMP_W'(1);
 

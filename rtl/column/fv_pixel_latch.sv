@@ -6,14 +6,13 @@ module fv_pixel_latch (
     input  logic                                   i_mask,
     input  logic                                   i_fe_hit,
     input  logic [              fv_pkg::TDC_W-1:0] i_fe_tdc,
-    input  logic [            fv_pkg::STAMP_W-1:0] i_stamp,
     input  logic                                   i_late_check,
     input  logic [            fv_pkg::STAMP_W-1:0] i_late_age,
     input  logic                                   i_read,
     input  logic                                   i_lost_clear,
     output logic                                   o_request,
     output logic [              fv_pkg::TDC_W-1:0] o_tdc,
-    output logic [            fv_pkg::STAMP_W-1:0] o_stamp,
+    output logic [            fv_pkg::STAMP_W-1:0] o_age,
     output logic                                   o_late,
     output logic                                   o_lost,
     output logic [fv_column_pkg::LOST_COUNT_W-1:0] o_lost_count
@@ -25,19 +24,19 @@ module fv_pixel_latch (
   logic                    valid_r;
   logic                    valid_nxt;
   logic [       TDC_W-1:0] tdc_r;
-  logic [     STAMP_W-1:0] stamp_r;
+  logic [     STAMP_W-1:0] age_r;  // age in the current or next strobe cycle
   logic [LOST_COUNT_W-1:0] lost_count_r;
   logic [LOST_COUNT_W-1:0] lost_count_nxt;
-  logic [     STAMP_W-1:0] age;
   logic                    late;
   logic                    free;
   logic                    capture;
 
   // LATCH
   // A held hit at or past the late age is discarded. Comparing ages rather than one tag also
-  // catches the crossings passed over when the late bound is lowered.
-  assign age     = i_stamp - stamp_r;
-  assign late    = i_late_check && valid_r && (age >= i_late_age);
+  // catches the crossings passed over when the late bound is lowered. The latch counts the age
+  // itself, stepping it at the end of each strobe cycle, so that the check does not wait for the
+  // new tag.
+  assign late    = i_late_check && valid_r && (age_r >= i_late_age);
   assign free    = !valid_r || i_read || late;
   assign capture = i_sample && i_fe_hit && !i_mask;
   assign o_lost  = capture && !free;
@@ -63,14 +62,16 @@ module fv_pixel_latch (
 
   always_ff @(posedge i_clk) begin
     if (capture && free) begin
-      tdc_r   <= i_fe_tdc;
-      stamp_r <= i_stamp;
+      tdc_r <= i_fe_tdc;
+      age_r <= STAMP_W'(1);
+    end else if (i_late_check) begin
+      age_r <= age_r + STAMP_W'(1);
     end
   end
 
   assign o_request = valid_r && !late;
   assign o_tdc     = tdc_r;
-  assign o_stamp   = stamp_r;
+  assign o_age     = age_r;
   assign o_late    = late;
 
   // LOST-HIT COUNTER
@@ -102,6 +103,9 @@ module fv_pixel_latch (
   a_late_age_above_delay :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_late_check |-> (i_late_age > STAMP_W'(READOUT_DELAY)));
+
+  a_held_age_not_wrapped :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) valid_r |-> (age_r != '0));
 
   a_sample_only_with_check :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_sample |-> i_late_check);
