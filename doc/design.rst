@@ -98,14 +98,15 @@ Column readout
 --------------
 
 Each ``fv_column`` holds 16 pixel latches, a rotating-token arbiter and a bus register. A latch
-keeps 29 bits of TDC data and a 6-bit stamp. The arbiter grants the lowest requesting row at or
+keeps 29 bits of TDC data and a 6-bit age, which it counts up in every strobe cycle, so no
+compare needs the incoming tag. The arbiter grants the lowest requesting row at or
 after the token and moves the token to the row after the one served, which bounds the wait of a
 latch to 16 reads of the column. A read happens whenever the bus register is free. The bus register
 (``bus_hit_r``) holds its hit until the column FIFO in the collector takes it. Only the token and
 the bus valid bit are triplicated.
 
 Lateness is decided by age rather than by tag equality. In a phase-0 cycle a latch or bus hit whose
-stamp is at least ``D + L + 1`` crossings old is discarded, and the column registers a late pulse
+age is at least ``D + L + 1`` crossings is discarded, and the column registers a late pulse
 for the next cycle. Comparing ages also catches the crossings passed over when the late bound is
 lowered. A latch that is read or found late in the strobe cycle takes that cycle's new hit.
 
@@ -125,7 +126,7 @@ the shortest path from capture to ring write.
 ====================  =========================  =============================================
 Cycle                 Module                     Register loaded at the end of the cycle
 ====================  =========================  =============================================
-0 (phase 0, ``x``)    ``fv_pixel_latch``         latch takes TDC data and stamp
+0 (phase 0, ``x``)    ``fv_pixel_latch``         latch takes TDC data and age
 1                     ``fv_column``              token grant into ``bus_hit_r``
 2                     ``fv_column_fifo``         push into the column FIFO
 3                     ``fv_quadrant_collector``  round-robin pop into ``merge_hit_r``
@@ -148,9 +149,10 @@ compares its low six bits with each hit still waiting in the column FIFOs, the m
 registers and the hit dropped in the previous cycle. The result is combined with the column
 readout's late pulses in the next cycle. ``fv_late_reporter`` gives the matcher at most one late
 tag per cycle. The cycle after a check carries its result, and any other cycle carries the oldest
-pending tag from a 64-bit book indexed by stamp. Pending tags come from write-side drops and from
-crossings passed over when the late bound is lowered. A stamp is recycled at the start of the
-crossing with the same low six tag bits, 64 crossings after the tag it stood for.
+pending tag from a 64-bit book indexed by age. Pending tags come from write-side drops and from
+crossings passed over when the late bound is lowered. The book counts ages from a local copy of the
+last cycle's tag and moves up one place in each strobe cycle, and a tag leaves at the top when it
+turns 64 crossings old. The search and the drop therefore never wait for the incoming tag.
 
 **Index.** ``fv_crossing_index`` writes entry ``tag`` in each phase-0 cycle with the ring write
 pointer from before that cycle's write, and its 5-bit code. Phase-1 cycles form the read slot. A
