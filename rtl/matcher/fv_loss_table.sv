@@ -16,9 +16,14 @@ module fv_loss_table
 
   localparam int ENTRY_W = $clog2(LOSS_RANGES);
 
+  // TRIPLICATED TABLE
+  // The leaving limit is taken from the register a cycle late, so that the vote and subtraction
+  // of the retire crossing stay off the path into the ranges. A range then leaves a crossing later
+  // at most, which only over-covers.
   typedef struct packed {
     loss_range_t [LOSS_RANGES-1:0] range;
     logic [ENTRY_W-1:0]            newest;
+    logic [TAG_W-1:0]              limit;
   } table_t;
 
   table_t table_r;
@@ -35,17 +40,23 @@ module fv_loss_table
   );
 
   // AGES
-  logic [TAG_W-1:0] limit;
+  // Ages count from the tag of the last cycle, as the new tag arrives late through its vote. Every
+  // tag compared here is older than both, so the order of the ages is the same.
+  logic [TAG_W-1:0] last_tag_r;
   logic [TAG_W-1:0] limit_age;
   logic [TAG_W-1:0] loss_age;
 
-  assign limit = i_retire_crossing - TAG_W'(READOUT_DELAY);
-  assign limit_age = tag_age(i_tag, limit);
-  assign loss_age = tag_age(i_tag, i_loss_tag);
+  always_ff @(posedge i_clk) begin
+    last_tag_r <= i_tag;
+  end
+
+  assign limit_age = tag_age(last_tag_r, table_r.limit);
+  assign loss_age  = tag_age(last_tag_r, i_loss_tag);
 
   // LEAVING AND CLIPPING
   // Once per crossing a range whose last tag is older than the limit leaves, and a range that
-  // stays has its first tag pulled up to the limit.
+  // stays has its first tag pulled up to the limit. Coverage is judged on the stored range, which
+  // gives the same entry decision because a loss older than the limit never enters.
   loss_range_t [LOSS_RANGES-1:0]            kept;
   logic        [LOSS_RANGES-1:0][TAG_W-1:0] first_age;
   logic        [LOSS_RANGES-1:0][TAG_W-1:0] last_age;
@@ -54,15 +65,16 @@ module fv_loss_table
   always_comb begin
     for (int i = 0; i < LOSS_RANGES; i++) begin
       kept[i] = table_r.range[i];
-      first_age[i] = tag_age(i_tag, table_r.range[i].first);
-      last_age[i] = tag_age(i_tag, table_r.range[i].last);
+      first_age[i] = tag_age(last_tag_r, table_r.range[i].first);
+      last_age[i] = tag_age(last_tag_r, table_r.range[i].last);
+      covered[i] = table_r.range[i].valid && (loss_age <= first_age[i])
+          && (loss_age >= last_age[i]);
+
       if (i_phase0 && table_r.range[i].valid && (last_age[i] > limit_age)) begin
         kept[i].valid = 1'b0;
       end else if (i_phase0 && table_r.range[i].valid && (first_age[i] > limit_age)) begin
-        kept[i].first = limit;
-        first_age[i]  = limit_age;
+        kept[i].first = table_r.limit;
       end
-      covered[i] = kept[i].valid && (loss_age <= first_age[i]) && (loss_age >= last_age[i]);
     end
   end
 
@@ -100,6 +112,8 @@ module fv_loss_table
   always_comb begin
     table_nxt.range  = kept;
     table_nxt.newest = table_r.newest;
+    table_nxt.limit  = i_retire_crossing - TAG_W'(READOUT_DELAY);
+
     if (entry && (extend || widen)) begin
       if (loss_age > newest_first_age) begin
         table_nxt.range[table_r.newest].first = i_loss_tag;

@@ -447,8 +447,22 @@ module fv_quadrant_engine
 
   // CREDITS
   // One credit is taken per read put on the port and given back when its word is discarded.
-  assign credits_nxt = credits_r - EVENT_CREDIT_W'(load) - EVENT_CREDIT_W'(marker_write)
+  // The load is worked out for both outcomes of the ring's ready, which picks the count last,
+  // because the ready comes from the ring's write pointer late in the cycle.
+  logic                      reading;
+  logic                      load_accepted;
+  logic                      load_waiting;
+  logic [EVENT_CREDIT_W-1:0] credits_kept;
+  logic [EVENT_CREDIT_W-1:0] credits_taken;
+
+  assign reading = (control_r.state == ENGINE_READ) && !abort && credit;
+  assign load_accepted = reading && ((search_r.read + RING_PTR_W'(1)) != search_r.last);
+  assign load_waiting = reading && !search_r.read_valid && (search_r.read != search_r.last);
+
+  assign credits_kept = credits_r - EVENT_CREDIT_W'(marker_write)
       + EVENT_CREDIT_W'(resolved && !kept) + EVENT_CREDIT_W'(pop);
+  assign credits_taken = credits_kept - EVENT_CREDIT_W'(1);
+  assign credits_nxt = (accept ? load_accepted : load_waiting) ? credits_taken : credits_kept;
 
   // OUTPUTS
   assign o_lookup_request = (control_r.state == ENGINE_LOOKUP_START)
@@ -477,6 +491,10 @@ module fv_quadrant_engine
 
   a_credits_bounded :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) credits_r <= CREDITS);
+
+  a_load_split :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      load == (accept ? load_accepted : load_waiting));
 
   a_credit_for_every_word :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (load || marker_write) |-> credit);

@@ -205,7 +205,7 @@ module fv_trigger_fifo
     assign read_slot[i] = i_engine_slot[i];
     assign o_engine_word[i] = read_word[i];
   end
-  assign read_slot[HEAD_PORT]  = pointers_r.builder[TRIGGER_SLOT_W-1:0];
+  assign read_slot[HEAD_PORT]  = pointers_nxt.builder[TRIGGER_SLOT_W-1:0];
   assign read_slot[SWEEP_PORT] = pointers_r.sweep;
 
   fv_ram_flop #(
@@ -235,11 +235,28 @@ module fv_trigger_fifo
   end
 
   // HEAD
-  // The head is read at the registered pointer, so the entry behind a popped one shows one
-  // cycle later and the builder's pop stays off the array multiplexer.
+  // The head word is read a cycle early at the next pointer and registered, so the array
+  // multiplexer stays off the path through the head decoder. Writes of this cycle to that slot
+  // are passed on as the array would store them, the entry write winning over the sweep.
+  trigger_word_t head_word_nxt;
+  trigger_word_t head_word_r;
+
+  always_comb begin
+    head_word_nxt = read_word[HEAD_PORT];
+    for (int port = 0; port < 2; port++) begin
+      if (write_enable[port] && (write_slot[port] == read_slot[HEAD_PORT])) begin
+        head_word_nxt = write_word[port];
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    head_word_r <= head_word_nxt;
+  end
+
   assign o_head_valid = i_rst_n && (pointers_r.write != pointers_r.builder) && !head_pop;
   assign o_head_slot = pointers_r.builder[TRIGGER_SLOT_W-1:0];
-  assign o_head_word = read_word[HEAD_PORT];
+  assign o_head_word = head_word_r;
   assign o_write_pointer = pointers_r.write;
 
   // SWEEP PIPELINE AND UNCORRECTABLE BOOKKEEPING

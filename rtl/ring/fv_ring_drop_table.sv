@@ -40,14 +40,21 @@ module fv_ring_drop_table
   );
 
   // AGES
+  // Ages count from the tag of the last cycle, the cycle of the stored limit, as the new tag
+  // arrives late through its vote. Drop tags are older than both tags, so their order is kept.
+  logic [      TAG_W-1:0]            last_tag_r;
   logic [      TAG_W-1:0]            limit_age;
   logic [      TAG_W-1:0]            drop_age;
   logic [LOSS_RANGES-1:0][TAG_W-1:0] first_age;
   logic [LOSS_RANGES-1:0][TAG_W-1:0] last_age;
   logic                              drop;
 
-  assign limit_age = tag_age(i_tag, table_r.limit);
-  assign drop_age  = tag_age(i_tag, i_drop_tag);
+  always_ff @(posedge i_clk) begin
+    last_tag_r <= i_tag;
+  end
+
+  assign limit_age = tag_age(last_tag_r, table_r.limit);
+  assign drop_age  = tag_age(last_tag_r, i_drop_tag);
   assign drop      = i_rst_n && i_drop_valid;
 
   // LEAVING AND CLIPPING
@@ -59,8 +66,8 @@ module fv_ring_drop_table
 
   always_comb begin
     for (int i = 0; i < LOSS_RANGES; i++) begin
-      first_age[i] = tag_age(i_tag, table_r.range[i].first);
-      last_age[i] = tag_age(i_tag, table_r.range[i].last);
+      first_age[i] = tag_age(last_tag_r, table_r.range[i].first);
+      last_age[i] = tag_age(last_tag_r, table_r.range[i].last);
       kept[i] = table_r.range[i];
       kept_first_age[i] = first_age[i];
 
