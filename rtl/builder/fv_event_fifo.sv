@@ -1,7 +1,10 @@
 // Event FIFO of one quadrant with its oldest entry held in a register.
 module fv_event_fifo (
     input  logic                                         i_clk,
+    // The voted reset only qualifies the assertions, so synthesis leaves it unread.
+    // verilator lint_off UNUSEDSIGNAL
     input  logic                                         i_rst_n,
+    // verilator lint_on UNUSEDSIGNAL
     input  logic                [fv_pkg::TMR_COPIES-1:0] i_rst_tmr_n,
     input  logic                                         i_write,
     input  fv_pkg::event_word_t                          i_wdata,
