@@ -4,8 +4,8 @@ Design review
 The plan was reviewed before design work by reviewers who had no part in it. They worked concrete
 cases through it and reported only faults they could show. A second reading of the plan added the
 cases S1 to S5, and the protocol models added M1 and M2. The table keeps each failing case, its
-severity, the fix and the test or run that covers it. Test names are those of ``make test`` (top
-level ``top:<name>``, unit benches ``<unit>:<name>``).
+severity, the fix and the test or run that covers it. Tests are named by their testbench and the
+test or scenario inside it; the top-level tests are those of ``dv/tb``.
 
 .. list-table::
    :header-rows: 1
@@ -23,7 +23,8 @@ level ``top:<name>``, unit benches ``<unit>:<name>``).
      - unflagged loss
      - A loss-table entry leaves only when its last tag is older than the retire crossing less
        ``D``.
-     - ``ring:drop_table``, ``matcher:late_table``
+     - ring testbench ``ring_full``, matcher testbench "late-loss table overlap"; the top-level case
+       with a late hit in the first window crossing is not yet written
    * - R2
      - Self-trigger, ``L`` 0, window 0/0. A 64-hit burst lands in one quadrant before ``T`` and a
        hit of ``T`` waits behind it past the window close. No late tag is known yet, so the frame
@@ -32,33 +33,34 @@ level ``top:<name>``, unit benches ``<unit>:<name>``).
      - Lateness is declared in the crossing it happens by comparing every waiting hit with the
        tag that has just become late, and end markers read the tables one crossing after the
        window closes.
-     - ``collector:late_burst``
+     - collector testbench, bursts scenario (64-hit bursts at ``L`` 0, 8 and 15)
    * - R3
      - The hit/end-marker type bit of an event FIFO word lay outside the SECDED code. One flip
        ends a quadrant's part early and shifts every later frame.
      - lost sync
      - Each event FIFO word is one codeword over the type and payload, re-encoded by the engine.
-     - ``builder:event_errors``
+     - builder testbench ``event_word_errors`` and ``held_hit_upsets``
    * - R4
      - 640 Mb/s at 1 MHz: a queued trigger reaches its engine at a true age of 1,100, which reads
        as 76, and the engine searches crossing ``T + 1024``.
      - unflagged corruption
      - A sweep sets a sticky expired bit at age 960, and expired entries are framed with the flag
        without touching index or ring.
-     - ``matcher:expiry``
+     - matcher testbench "expiry at age 960", top-level ``expiry``
    * - R5
      - A trigger released at 960 lets retirement pass the next trigger's data. Clamping only the
        start gives a range of about 1,470 addresses.
      - hang, then mass loss
      - Start, end and retire pointer are compared as distances behind the write pointer, and an
        end that is not newer than the retire pointer gives an empty, expired range.
-     - ``matcher:end_retired``, ring-pipeline model
+     - matcher testbench "retired end gives an empty expired result", ring-pipeline model
    * - R6
      - Self-trigger at latency 480: the header BCID was ``BCID_now - latency``, 480 crossings off
        the hits.
      - wrong frame
      - The BCID is ``BCID_now - age(T)`` for every source.
-     - ``timing:trigger_bcid``
+     - timing testbench (trigger BCID of every source), top-level ``self_trigger`` and
+       ``calibration``
    * - R7
      - Calibration on all 64 pixels of a quadrant: one ring write per cycle lets only a few tens
        of hits of a crossing be on time.
@@ -66,39 +68,41 @@ level ``top:<name>``, unit benches ``<unit>:<name>``).
      - Kept. The first store of a crossing's hits comes ``D`` crossings after it, so the limit
        is ``2 (L + 1)``, 18 at ``L`` 8, which the specification states. The excess is flagged
        late.
-     - not yet written (top-level calibration test)
+     - top-level ``calibration`` within the limit; the case above the limit is not yet written
    * - R8
      - More than about 17 back-to-back L1As at 1,280 Mb/s fill the ring with held data before the
        trigger FIFO reaches 24.
      - flagged loss, late busy
      - Busy is also raised while a ring has fewer free entries than ``RING_BUSY_FREE``.
-     - not yet written (top-level burst test)
+     - top-level ``ring_overflow`` (24 back-to-back L1As)
    * - R9
      - The slow-corner access time of the macros (6.5 ns ring, 7.2 ns index) leaves too little of
        12.5 ns for SECDED and tag filtering or a retire-pointer update.
      - timing miss
      - Every macro output is registered before logic.
-     - ``make synth``
+     - ``make synth``, not met (see Known issues)
    * - R10
      - The late bound is lowered from 15 to 0 with triggers pending. A hit written on time under
        15 lies past the end of a later search computed with 0.
      - unflagged loss
      - Searches and window-close waits use the largest late bound of the last 1,024 crossings.
-     - ``i2c:search_late_bound``
+     - I2C testbench (search late bound), top-level ``late_bound_change``
    * - R11
      - A flip in an overflow record's count or type bit, or in ``T``, duplicates or loses frames
        or shifts quadrant data by one event.
      - lost sync
      - Trigger FIFO entries are SECDED-protected and corrected by the sweep, end markers carry the
        slot number checked by the builder, and the window-close wait is bounded from acceptance.
-     - ``matcher:entry_errors``, ``builder:slot_mismatch``
+     - matcher testbench "single upset in a trigger FIFO entry" and the double-upset cases, builder
+       testbench ``slot_mismatch_realign``
    * - R12
      - 320 Mb/s with the trigger FIFO full: an L1A waits in an overflow record, EC0 comes, and the
        next L1A needs a second record.
      - lost or misnumbered frame
      - A waiting record keeps a second count for triggers after an EC0, and a further EC0 before
        placement is counted and flagged.
-     - ``matcher:overflow_ec0``, trigger-flow model
+     - matcher testbench "overflow record across EC0" and "second EC0 before the record is placed",
+       top-level ``overflow_ec0``, trigger-flow model
    * - S1
      - Noisy pixels lose hits in every crossing, so one loss range grows without bound and wraps
        the tag space. A trigger at age 480 then lies outside the stored range and its frame is not
@@ -106,42 +110,46 @@ level ``top:<name>``, unit benches ``<unit>:<name>``).
      - unflagged loss
      - Every crossing, the first tag of each live range is moved up to the retire crossing less
        ``D``, so no range can reach 1,024.
-     - ``ring:drop_table``, ring-pipeline model
+     - ring testbench ``ring_full`` (clipping), ring-pipeline model
    * - S2
      - One upset in the single reset synchronizer resets all three copies of every triplicated
        register, losing the pending triggers and the configuration.
      - lost sync
      - Three reset synchronizer chains, one for each copy of every triplicated register, so an
        upset in one chain resets one copy and the vote repairs it.
-     - ``common:tmr_reg`` (not yet at the top level)
+     - common testbenches ``tb_reset_sync`` (upset in one chain) and ``tb_tmr_reg`` (one copy in
+       reset); not yet injected at the top level
    * - S3
      - A quadrant with no hits: start, end and retire pointer are equal and the frame is flagged
        expired although nothing was lost. At low occupancy about half of all frames are affected.
      - false flag
      - An empty range is expired only when its start is older than the retire pointer.
-     - ``matcher:empty_range``, ring-pipeline model
+     - matcher testbench "empty windows are not expired" and "empty window behind the retire
+       pointer", ring-pipeline model
    * - S4
      - Window settings and BCID in a trigger FIFO entry were unprotected. A flip in ``before``
        narrows the search and the frame leaves incomplete and unflagged.
      - unflagged loss
      - The whole entry, with BCID, window, late bound and expired bit, is one SECDED codeword.
-     - ``matcher:entry_errors``
+     - matcher testbench "single upset in a trigger FIFO entry" and the double-upset cases
    * - S5
      - The CRC did not cover the trailer. One link bit error clearing the dropped bit makes an
        incomplete event look complete.
      - unflagged loss
      - The CRC covers header, hits and trailer words 0 and 1.
-     - ``builder:crc``
+     - builder testbench, CRC of every frame checked by an independent table-driven CRC
    * - M1
      - The builder frames an overflow record and frees its entry while an engine still finishing
        an earlier trigger has not skipped the record. A new trigger written there is read in the
        record's turn.
      - lost sync
-     - An entry is freed only when the builder and every engine have passed it.
-     - trigger-flow model, ``matcher:record_behind_engine``
+     - An entry must not be freed before every engine has passed it. The matcher frees on the
+       builder pointer and meets the rule because an engine skips a record within two cycles,
+       which an assertion checks.
+     - trigger-flow model, matcher testbench "overflow record framed while an engine is busy"
    * - M2
      - The index entry of a crossing took the write pointer after the write of its phase-0 cycle,
        so that hit fell outside its own crossing's range.
      - unflagged loss
      - The index entry takes the pointer from before the phase-0 write.
-     - ring-pipeline model, ``collector:index``
+     - ring-pipeline model, collector testbench (index model in every scenario)
