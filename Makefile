@@ -93,6 +93,9 @@ TEST_RESULTS := \
   $(UNIT_TESTS:%=$(BUILD)/unit/%/sim4.result) \
   $(BUILD)/model/test_model.result
 
+# The top-level testbench adds the result of its default suite.
+include dv/tb/top.mk
+
 # Result words: PASS, FAIL (the test failed), BUILD (it did not build), TIMEOUT.
 define record_run
 status=0; timeout $(TEST_TIMEOUT) $(2) > $(@D)/$(3).log 2>&1 || status=$$?; \

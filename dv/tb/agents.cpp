@@ -29,17 +29,19 @@ void FrontEnd::draw(fv::CrossingInput& in, int pixel) {
 
 fv::CrossingInput FrontEnd::next(uint64_t crossing) {
   fv::CrossingInput in;
-  std::uniform_real_distribution<double> uniform(0.0, 1.0);
-
   for (int pixel = 0; pixel < fv::kPixels; ++pixel) {
-    if (inject_seen_[pixel]) {
-      draw(in, pixel);
-      ++injected_;
-    } else if (occupancy_ > 0.0 && uniform(random_) < occupancy_) {
-      draw(in, pixel);
-    }
+    if (!inject_seen_[pixel]) continue;
+    draw(in, pixel);
+    ++injected_;
   }
   inject_seen_.fill(false);
+
+  // random hits, the gap to the next hit pixel drawn at once
+  if (occupancy_ > 0.0) {
+    std::geometric_distribution<int> gap(occupancy_);
+    for (int pixel = gap(random_); pixel < fv::kPixels; pixel += 1 + gap(random_))
+      if (!in.hit[pixel]) draw(in, pixel);
+  }
 
   auto range = directed_.equal_range(crossing);
   for (auto it = range.first; it != range.second; ++it) {
@@ -89,6 +91,7 @@ void CommandDriver::clear() {
   l1a_waiting_ = 0;
   bc0_enabled_ = false;
   scheduled_.clear();
+  flips_.clear();
   single_error_ = dual_error_ = 0.0;
 }
 
@@ -130,6 +133,13 @@ uint8_t CommandDriver::next(uint64_t crossing) {
   }
   if (word == command::kL1a || word == command::kL1aBc0) ++l1as_;
 
+  if (!flips_.empty() && word != command::kIdle) {
+    word ^= static_cast<uint8_t>(1u << flips_.front());
+    flips_.pop_front();
+    ++flipped_;
+    return word;
+  }
+
   // bit errors
   double draw = uniform(random_);
   if (draw < single_error_) {
@@ -151,24 +161,24 @@ void I2cMaster::set_period(int cycles) {
   quarter_ = cycles / 4;
 }
 
-int I2cMaster::write(uint16_t address, const std::vector<uint16_t>& values, bool start_at_once) {
+int I2cMaster::write(uint16_t address, const std::vector<uint16_t>& values, int start_delay) {
   Transfer transfer;
   transfer.address = address;
   transfer.data = values;
   transfer.device = device_;
-  transfer.start_at_once = start_at_once;
+  transfer.start_delay = start_delay;
   transfers_.push_back(transfer);
   queue_.push_back(static_cast<int>(transfers_.size()) - 1);
   return static_cast<int>(transfers_.size()) - 1;
 }
 
-int I2cMaster::read(uint16_t address, int count, bool start_at_once) {
+int I2cMaster::read(uint16_t address, int count, int start_delay) {
   Transfer transfer;
   transfer.read = true;
   transfer.address = address;
   transfer.count = count;
   transfer.device = device_;
-  transfer.start_at_once = start_at_once;
+  transfer.start_delay = start_delay;
   transfers_.push_back(transfer);
   queue_.push_back(static_cast<int>(transfers_.size()) - 1);
   return static_cast<int>(transfers_.size()) - 1;
@@ -218,8 +228,13 @@ void I2cMaster::add(uint8_t scl, uint8_t sda, int quarters, Sample sample, int b
   level_ = sda;
 }
 
-void I2cMaster::add_start(bool bus_free_first) {
-  if (bus_free_first) add(1, 1, 2);
+void I2cMaster::add_start(int delay) {
+  if (delay < 0) {
+    add(1, 1, 2);
+  } else if (delay > 0) {
+    add(1, 1, 0);
+    steps_.back().cycles = delay;
+  }
   add(1, 0, 1);
 }
 
@@ -270,7 +285,7 @@ void I2cMaster::begin(int number) {
   level_ = 1;
 
   int byte = 0;
-  add_start(!transfer.start_at_once);
+  add_start(transfer.start_delay);
   add_byte(byte++, static_cast<uint8_t>(transfer.device << 1));
   if (!transfer.expect_nack) {
     add_byte(byte++, static_cast<uint8_t>(transfer.address >> 8));

@@ -81,6 +81,9 @@ class CommandDriver {
   // probability per crossing of one and of two flipped bits
   void set_bit_errors(double single, double dual);
 
+  // one flipped bit in the next word that is not IDLE
+  void flip_next(int bit) { flips_.push_back(bit); }
+
   void clear();
   uint8_t next(uint64_t crossing);
 
@@ -96,6 +99,7 @@ class CommandDriver {
   uint64_t next_bc0_ = 0;
   int orbit_length_ = 3564;
   std::multimap<uint64_t, uint8_t> scheduled_;
+  std::deque<int> flips_;
   double single_error_ = 0.0;
   double dual_error_ = 0.0;
   uint64_t l1as_ = 0;
@@ -115,7 +119,7 @@ class I2cMaster {
     int count = 0;               // registers to read
     int device = 0;              // 7-bit device address
     bool expect_nack = false;    // the device address must not be acknowledged
-    bool start_at_once = false;  // START in the first cycle, no bus-free time before it
+    int start_delay = -1;  // cycles of free bus before START, -1 for the usual bus-free time
     bool done = false;
     bool failed = false;
     std::string error;
@@ -130,8 +134,8 @@ class I2cMaster {
   int device() const { return device_; }
 
   // queue a transfer; returns its number for result()
-  int write(uint16_t address, const std::vector<uint16_t>& values, bool start_at_once = false);
-  int read(uint16_t address, int count, bool start_at_once = false);
+  int write(uint16_t address, const std::vector<uint16_t>& values, int start_delay = -1);
+  int read(uint16_t address, int count, int start_delay = -1);
   int probe(int device);  // address-only write that must not be acknowledged
 
   bool busy() const { return current_ >= 0 || !queue_.empty(); }
@@ -159,7 +163,7 @@ class I2cMaster {
   void begin(int number);
   void add(uint8_t scl, uint8_t sda, int quarters, Sample sample = Sample::kNone, int byte = -1,
            int bit = 0);
-  void add_start(bool bus_free_first);
+  void add_start(int delay);
   void add_repeated_start();
   void add_stop();
   void add_byte(int byte_number, uint8_t value);

@@ -39,11 +39,15 @@ std::string hex(uint16_t value) {
 int Bench::scl_period = 80;
 
 Bench::Bench(const std::string& name, uint64_t seed, uint64_t max_cycles)
-    : front_end(seed * 3 + 1),
+    : random(seed * 13 + 5),
+      front_end(seed * 3 + 1),
       commands(seed * 5 + 2),
       checker(
           model, [this](const std::string& text) { error(text); },
           [this](int64_t crossing) { return strobe_cycle(crossing); }),
+      upsets(
+          seed * 11 + 4, [this](const std::string& text) { error(text); },
+          [this](int bit) { commands.flip_next(bit); }),
       name_(name),
       max_cycles_(max_cycles),
       noise_(seed * 7 + 3) {
@@ -91,6 +95,8 @@ void Bench::error(const std::string& text) {
   }
   ++reported_;
 }
+
+bool Bench::busy_output() const { return top_->o_busy; }
 
 // crossings not yet run are placed two cycles apart after the last one
 uint64_t Bench::strobe_cycle(int64_t crossing) const {
@@ -269,7 +275,13 @@ void Bench::edge(bool strobe, uint8_t rst_n) {
   after_edge();
 }
 
+void Bench::tolerate_assertions() {
+  tolerate_assertions_ = true;
+  context_->errorLimit(1 << 30);
+}
+
 void Bench::after_edge() {
+  if (tolerate_assertions_) assertion_reports_ = context_->errorCount();
   if (context_->gotError() || context_->gotFinish()) {
     error("the design stopped the simulation (assertion or $fatal, message above)");
     throw TestAbort("design assertion");
@@ -300,6 +312,7 @@ void Bench::after_edge() {
   }
 
   check_link();
+  upsets.cycle();
   if (measuring_) {
     busy_cycles_ += top_->o_busy;
     ++measured_cycles_;
@@ -456,6 +469,8 @@ void Bench::print_summary() const {
               " idle words (longest run %d), %" PRIu64 " periodic syncs, %" PRIu64 " bursts\n",
               parser.frames, parser.cut_frames, parser.fill_words, parser.idle_words,
               parser.longest_idle_run, parser.periodic_syncs, parser.bursts);
+  if (assertion_reports_)
+    std::printf("  design assertions reported and passed over: %" PRIu64 "\n", assertion_reports_);
   std::printf("  front end: %" PRIu64 " hits, %" PRIu64 " injected; commands: %" PRIu64
               " L1As, %" PRIu64 " words with bit errors\n",
               front_end.hits(), front_end.injected(), commands.l1as(), commands.flipped_words());

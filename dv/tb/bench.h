@@ -13,6 +13,7 @@
 #include "checker.h"
 #include "fv_model.h"
 #include "link_parser.h"
+#include "upsets.h"
 
 class VerilatedContext;
 class Vfv_roc_top;
@@ -88,6 +89,7 @@ class Bench {
   uint64_t cycle() const { return cycle_; }
   uint64_t strobe_cycle(int64_t crossing) const;
   bool link_busy() const { return parser.in_frame(); }
+  bool busy_output() const;
 
   // SCL period in core cycles for every bench; 80 is the 1 MHz limit of the target
   static int scl_period;
@@ -96,16 +98,23 @@ class Bench {
   bool expect_no_strobe_errors = true;
   bool upsets_injected = false;
 
-  // Triplicated copies are compared after each test. Until upsets are injected through public
-  // signals this reads the mismatch counters and the status register.
+  // A flip can break an invariant that the design asserts on its own state, for example a
+  // stored word against a copy of it. Upset runs count such reports and go on.
+  void tolerate_assertions();
+  uint64_t assertion_reports() const { return assertion_reports_; }
+
+  // Triplicated copies are compared after each test through the mismatch counters and the
+  // status register.
   std::function<void(Bench&)> triplication_check;
 
+  std::mt19937_64 random;  // for test bodies
   fv::Model model;
   FrontEnd front_end;
   CommandDriver commands;
   I2cMaster i2c;
   LinkParser parser;
   Checker checker;
+  UpsetInjector upsets;
 
  private:
   void edge(bool strobe, uint8_t rst_n);
@@ -150,6 +159,9 @@ class Bench {
   uint64_t measured_cycles_ = 0;
   bool measuring_ = false;
   uint64_t link_resets_ = 0;
+
+  bool tolerate_assertions_ = false;
+  uint64_t assertion_reports_ = 0;
 
   std::mt19937_64 noise_;
   int errors_ = 0;

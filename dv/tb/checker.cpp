@@ -11,12 +11,14 @@ namespace {
 
 constexpr int kMaxPending = 32;
 constexpr int64_t kHeaderLatencyLimit = 64;
-constexpr int64_t kExpiredAge = 900;
+constexpr int64_t kGiveUpAge = 956;  // a quadrant gives up, the FIFO marks expired at 960
 constexpr int kStatusCauses = fv::kStatusDropped | fv::kStatusLate | fv::kStatusExpired |
                               fv::kStatusIndexError | fv::kStatusHitError | fv::kStatusEntryError;
 constexpr int kStatusQuadrantCauses =
     fv::kStatusDropped | fv::kStatusLate | fv::kStatusIndexError | fv::kStatusHitError;
 constexpr int kStatusQuadrants = 0xF000;
+constexpr int kStatusUpsets = fv::kStatusIndexError | fv::kStatusHitError |
+                              fv::kStatusSlotMismatch | fv::kStatusEntryError;
 
 std::string format(const char* pattern, ...) __attribute__((format(printf, 1, 2)));
 std::string format(const char* pattern, ...) {
@@ -57,6 +59,8 @@ void Checker::reset() {
   cut_l1ids_.clear();
   link_resets_.clear();
   expired_allowed_.clear();
+  record_frames_ = 0;
+  record_restarts_ = 0;
 }
 
 void Checker::allow_expired(int64_t first_accept, int64_t last_accept) {
@@ -120,8 +124,19 @@ void Checker::frame(const LinkFrame& link, uint64_t crossing) {
     error(format("frame L1ID %d with no trigger pending", seen.l1id));
     return;
   }
-  if (queue.front().frame.l1id != seen.l1id && !resync(seen.l1id)) return;
+  bool ec0_record = (seen.status & fv::kStatusEc0Overflow) && (seen.status & fv::kStatusOverflow);
+  if (ec0_record) {
+    int want = record_l1id(link);
+    if (want != seen.l1id)
+      error(format("L1ID of a frame of an overflow record after two EC0s: expected %d, seen %d",
+                   want, seen.l1id));
+  } else {
+    record_frames_ = 0;
+    record_restarts_ = 0;
+    if (queue.front().frame.l1id != seen.l1id && !resync(seen.l1id)) return;
+  }
   const fv::ExpectedFrame& expected = queue.front();
+  if (observer) observer(link, expected);
 
   if (!fv::window_complete(expected, crossing))
     error("frame ended before its window: " + describe(expected) +
@@ -150,12 +165,35 @@ void Checker::frame(const LinkFrame& link, uint64_t crossing) {
   queue.pop_front();
 }
 
+// The record restarts its numbering at the first EC0 only. The triggers after a further EC0
+// go on from the first restart, while the model starts again from 0.
+int Checker::record_l1id(const LinkFrame& link) {
+  int model_l1id = model_.expected().front().frame.l1id;
+  if (record_frames_ > 0 && model_l1id != (record_model_l1id_ + 1) % fv::kL1idModulus)
+    ++record_restarts_;
+  int want = record_restarts_ >= 2 ? (record_link_l1id_ + 1) % fv::kL1idModulus : model_l1id;
+  record_model_l1id_ = model_l1id;
+  record_link_l1id_ = link.frame.l1id;
+  ++record_frames_;
+  return want;
+}
+
+void Checker::corrupt(bool flagged, const std::string& text) {
+  if (flagged) {
+    ++tally_.flagged_corruptions;
+    return;
+  }
+  ++tally_.unflagged_corruptions;
+  error(text);
+}
+
 void Checker::check_header(const LinkFrame& link, const fv::ExpectedFrame& expected) {
   const fv::Frame& seen = link.frame;
   const fv::Frame& want = expected.frame;
+  bool flagged = allow_upset_flags && (seen.status & kStatusUpsets);
   if (seen.bcid != want.bcid || seen.trigger_type != want.trigger_type || seen.tag != want.tag ||
       seen.before != want.before || seen.after != want.after) {
-    error("header of " + describe(expected) +
+    corrupt(flagged, "header of " + describe(expected) +
           format(": expected BCID %d type %d T %d window %d/%d, seen BCID %d type %d T %d "
                  "window %d/%d",
                  want.bcid, want.trigger_type, want.tag, want.before, want.after, seen.bcid,
@@ -197,6 +235,7 @@ void Checker::check_overflow(const LinkFrame& link, const fv::ExpectedFrame& exp
 
 void Checker::check_hits(const LinkFrame& link, const fv::ExpectedFrame& expected) {
   const fv::Frame& seen = link.frame;
+  bool flagged = allow_upset_flags && (seen.status & kStatusUpsets);
 
   std::map<uint64_t, fv::Hit> wanted;
   for (const auto& quadrant : expected.frame.hits)
@@ -215,17 +254,18 @@ void Checker::check_hits(const LinkFrame& link, const fv::ExpectedFrame& expecte
 
     auto it = wanted.find(hit_key(hit));
     if (it == wanted.end()) {
-      error("extra hit in " + describe(expected) + ": expected none, seen " + hit_text(hit));
+      corrupt(flagged, "extra hit in " + describe(expected) + ": expected none, seen " +
+                           hit_text(hit));
     } else if (!found.insert(it->first).second) {
-      error("duplicate hit in " + describe(expected) + ": seen twice " + hit_text(hit));
+      corrupt(flagged, "duplicate hit in " + describe(expected) + ": seen twice " + hit_text(hit));
     } else if (it->second != hit) {
-      error("hit data in " + describe(expected) + ": expected " + hit_text(it->second) +
-            ", seen " + hit_text(hit));
+      corrupt(flagged, "hit data in " + describe(expected) + ": expected " +
+                           hit_text(it->second) + ", seen " + hit_text(hit));
     }
   }
 
   if (seen.hit_count != static_cast<int>(link.hit_words.size()))
-    error("hit count of " + describe(expected) +
+    corrupt(flagged, "hit count of " + describe(expected) +
           format(": expected %zu (hits in the frame), seen %d", link.hit_words.size(),
                  seen.hit_count));
 
@@ -245,6 +285,8 @@ void Checker::check_hits(const LinkFrame& link, const fv::ExpectedFrame& expecte
       ++tally_.excused["link reset"];
     } else if ((status & fv::status_quadrant_bit(quadrant)) && (status & kStatusCauses)) {
       ++tally_.excused[cause_name(status)];
+    } else if (flagged) {
+      ++tally_.excused["upset flag"];
     } else if (second_hits_[expected.sequence].count(key)) {
       ++tally_.excused["second hit"];
       second_hit_pixels_.insert(pixel);
@@ -285,13 +327,27 @@ void Checker::check_status(const LinkFrame& link, const fv::ExpectedFrame& expec
   if ((status & fv::kStatusEc0Overflow) && !(allow_ec0_overflow && seen.overflow))
     bad("EC0-overflow flag outside an overflow record after two EC0s");
 
+  if (status & kStatusUpsets) ++tally_.flagged_frames;
+
+  // A window that reaches back before reset is expired, and so is a trigger that a quadrant
+  // gave up at the age of 956 crossings or the FIFO marked at 960.
+  bool before_reset = expected.trigger_crossing - expected.frame.before < 1;
+  bool header_only = seen.overflow || (status & (fv::kStatusOverflow | fv::kStatusLinkReset));
+  if (before_reset && !header_only && !(status & fv::kStatusExpired))
+    bad(format("expected the expired flag for a window from crossing %d, before the reset",
+               expected.trigger_crossing - expected.frame.before));
   if (status & fv::kStatusExpired) {
     int64_t age = static_cast<int64_t>(crossing) - expected.trigger_crossing;
-    bool allowed = age > kExpiredAge || expected.trigger_crossing - expected.frame.before < 1;
+    bool allowed = age >= kGiveUpAge || before_reset;
     for (const auto& [first, last] : expired_allowed_)
       allowed |= expected.accept_crossing >= first && expected.accept_crossing <= last;
     if (!allowed)
-      bad(format("expired flag at age %" PRId64 " with no latency increase before it", age));
+      bad(format("expired flag at age %" PRId64 ", below %" PRId64
+                 ", with no latency increase before it",
+                 age, kGiveUpAge));
+
+    // A quadrant with the flag may deliver the hits it found before it stopped. They are
+    // window hits like any other, which the hit checks above already hold them to.
   }
 
   bool cut_before = cut_l1ids_.erase(seen.l1id) > 0;
@@ -365,6 +421,11 @@ void Checker::print(FILE* out) const {
     std::fprintf(out, "  missing hits, %s: %" PRIu64 "\n", cause.c_str(), count);
   for (const auto& [bit, count] : tally_.status_bits)
     std::fprintf(out, "  frames with status bit %d: %" PRIu64 "\n", bit, count);
+  if (allow_upset_flags)
+    std::fprintf(out,
+                 "  frames with an upset flag %" PRIu64 ", wrong fields or hits in them %" PRIu64
+                 ", unflagged %" PRIu64 "\n",
+                 tally_.flagged_frames, tally_.flagged_corruptions, tally_.unflagged_corruptions);
   static const char* const kRates[3] = {"320", "640", "1280"};
   for (int rate = 0; rate < 3; ++rate) {
     const LatencyFigure& figure = tally_.header_latency[rate];

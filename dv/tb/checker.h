@@ -28,6 +28,9 @@ struct Tally {
   uint64_t found_hits = 0;
   std::map<std::string, uint64_t> excused;  // missing hits by cause
   std::map<int, uint64_t> status_bits;      // frames carrying each status bit
+  uint64_t flagged_frames = 0;              // frames with an upset flag
+  uint64_t flagged_corruptions = 0;         // wrong header fields or hits in those frames
+  uint64_t unflagged_corruptions = 0;       // wrong header fields or hits in any other frame
   std::array<LatencyFigure, 3> header_latency;  // by LINK_RATE, link idle only
   double efficiency() const {
     return expected_hits ? static_cast<double>(found_hits) / expected_hits : 1.0;
@@ -58,6 +61,9 @@ class Checker {
   bool verbose = false;  // one line per frame
   void allow_expired(int64_t first_accept, int64_t last_accept);
 
+  // sees every frame matched to its trigger, before the checks
+  std::function<void(const LinkFrame&, const fv::ExpectedFrame&)> observer;
+
   bool outstanding() const { return !model_.expected().empty(); }
   const std::set<int>& second_hit_pixels() const { return second_hit_pixels_; }
   const Tally& tally() const { return tally_; }
@@ -71,6 +77,8 @@ class Checker {
   void check_hits(const LinkFrame& link, const fv::ExpectedFrame& expected);
   void measure_latency(const LinkFrame& link, const fv::ExpectedFrame& expected);
   bool resync(int l1id);
+  int record_l1id(const LinkFrame& link);
+  void corrupt(bool flagged, const std::string& text);
   void count_lost(const fv::ExpectedFrame& expected);
   void forget(int sequence);
   std::string describe(const fv::ExpectedFrame& expected) const;
@@ -90,6 +98,12 @@ class Checker {
   std::map<int, std::set<uint64_t>> second_hits_;
   int second_hits_done_ = -1;
   std::set<int> second_hit_pixels_;  // since reset
+
+  // frames of an overflow record with the EC0-overflow flag, in a row
+  int record_frames_ = 0;
+  int record_restarts_ = 0;
+  int record_model_l1id_ = 0;
+  int record_link_l1id_ = 0;
   Tally tally_;
 };
 

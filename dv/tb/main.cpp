@@ -1,6 +1,15 @@
+#include <sys/wait.h>
+#include <unistd.h>
+
+#include <algorithm>
 #include <cstdio>
+#include <ctime>
 #include <cstdlib>
 #include <cstring>
+#include <fstream>
+#include <map>
+#include <set>
+#include <sstream>
 #include <string>
 #include <vector>
 
@@ -9,19 +18,51 @@
 
 namespace {
 
+constexpr const char* kKnownFailures = "dv/tb/known_failures.txt";
+
 void usage() {
-  std::printf("usage: Vfv_roc_top [-v] [--scl-period CYCLES] [all | later | TEST...]\n");
-  std::printf("with no argument the default suite runs; tests:\n");
+  std::printf(
+      "usage: Vfv_roc_top [-v] [-j JOBS] [--scl-period CYCLES] [--known-fail NAME,...]\n"
+      "                   [--known-failures FILE] [--targets] [all | extended | TEST...]\n"
+      "With no test named the default suite runs. A known failure is run and reported but does\n"
+      "not fail the run; the names come from --known-fail and from %s.\n"
+      "tests:\n",
+      kKnownFailures);
   for (const tb::TestCase& test : tb::test_cases())
-    std::printf("  %-18s%s\n", test.name.c_str(), test.later ? " (later)" : "");
+    std::printf("  %-20s%s\n", test.name.c_str(), test.extended ? " (extended)" : "");
+}
+
+void add_names(const std::string& list, std::set<std::string>& names) {
+  std::stringstream stream(list);
+  std::string name;
+  while (std::getline(stream, name, ','))
+    if (!name.empty()) names.insert(name);
+}
+
+// one name a line; blank lines and lines starting with # are skipped
+bool read_known(const std::string& path, bool required, std::set<std::string>& names) {
+  std::ifstream file(path);
+  if (!file) {
+    if (required) std::printf("cannot read %s\n", path.c_str());
+    return !required;
+  }
+  std::string line;
+  while (std::getline(file, line)) {
+    line.erase(0, line.find_first_not_of(" \t"));
+    line.erase(line.find_last_not_of(" \t\r") + 1);
+    if (!line.empty() && line[0] != '#') names.insert(line);
+  }
+  return true;
 }
 
 bool run_test(const tb::TestCase& test, bool verbose) {
   std::printf("RUN  %s (seed %llu)\n", test.name.c_str(),
               static_cast<unsigned long long>(test.seed));
   std::fflush(stdout);
+  std::clock_t started = std::clock();
   tb::Bench bench(test.name, test.seed, test.max_cycles);
   bench.checker.verbose = verbose;
+  bench.upsets.verbose = verbose;
   try {
     test.body(bench);
   } catch (const tb::TestAbort& abort) {
@@ -29,49 +70,128 @@ bool run_test(const tb::TestCase& test, bool verbose) {
   }
   bench.print_summary();
   bool passed = bench.errors() == 0;
-  std::printf("%s %s, %d errors, %llu cycles, %.1f s\n", passed ? "PASS" : "FAIL",
+  double cpu = static_cast<double>(std::clock() - started) / CLOCKS_PER_SEC;
+  std::printf("%s %s, %d errors, %llu cycles, %.1f s (%.1f s CPU)\n", passed ? "PASS" : "FAIL",
               test.name.c_str(), bench.errors(), static_cast<unsigned long long>(bench.cycle()),
-              bench.seconds());
+              bench.seconds(), cpu);
   std::fflush(stdout);
   return passed;
+}
+
+void list_targets() {
+  tb::Bench bench("targets", 1, 1000);
+  bench.upsets.find_targets();
+  bench.upsets.list(stdout);
+}
+
+void copy_out(FILE* file) {
+  std::rewind(file);
+  char buffer[4096];
+  size_t length;
+  while ((length = std::fread(buffer, 1, sizeof buffer, file)) > 0)
+    std::fwrite(buffer, 1, length, stdout);
+  std::fclose(file);
+  std::fflush(stdout);
+}
+
+// Every test runs in a child process of its own, so a crash fails that test alone and up to
+// JOBS tests run at once. The output of a test is held until it ends.
+std::map<std::string, bool> run_tests(const std::vector<const tb::TestCase*>& selected, int jobs,
+                                      bool verbose) {
+  struct Child {
+    const tb::TestCase* test;
+    FILE* output;
+  };
+  std::map<pid_t, Child> running;
+  std::map<std::string, bool> results;
+  size_t next = 0;
+
+  while (next < selected.size() || !running.empty()) {
+    while (next < selected.size() && static_cast<int>(running.size()) < jobs) {
+      const tb::TestCase* test = selected[next++];
+      FILE* output = std::tmpfile();
+      std::fflush(stdout);
+      pid_t pid = output ? fork() : -1;
+      if (pid == 0) {
+        dup2(fileno(output), STDOUT_FILENO);
+        dup2(fileno(output), STDERR_FILENO);
+        bool passed = run_test(*test, verbose);
+        std::fflush(stdout);
+        std::fflush(stderr);
+        _exit(passed ? 0 : 1);
+      }
+      if (pid < 0) {
+        if (output) std::fclose(output);
+        results[test->name] = run_test(*test, verbose);
+        continue;
+      }
+      running[pid] = Child{test, output};
+    }
+    if (running.empty()) continue;
+
+    int status = 0;
+    pid_t pid = wait(&status);
+    auto it = running.find(pid);
+    if (it == running.end()) continue;
+    copy_out(it->second.output);
+    bool passed = WIFEXITED(status) && WEXITSTATUS(status) == 0;
+    if (WIFSIGNALED(status))
+      std::printf("FAIL %s, ended by signal %d\n", it->second.test->name.c_str(), WTERMSIG(status));
+    results[it->second.test->name] = passed;
+    running.erase(it);
+  }
+  return results;
 }
 
 }  // namespace
 
 int main(int argc, char** argv) {
-  std::vector<const tb::TestCase*> selected;
   std::vector<std::string> names;
+  std::set<std::string> known;
+  std::string known_file = kKnownFailures;
+  bool known_file_given = false;
   bool verbose = false;
+  int jobs = 1;
   for (int index = 1; index < argc; ++index) {
-    if (argv[index][0] == '+') continue;  // simulator options
-    if (std::strcmp(argv[index], "-v") == 0) {
+    std::string argument = argv[index];
+    bool has_value = index + 1 < argc;
+    if (argument[0] == '+') continue;  // simulator options
+    if (argument == "-v") {
       verbose = true;
-      continue;
-    }
-    if (std::strcmp(argv[index], "--scl-period") == 0 && index + 1 < argc) {
+    } else if (argument == "-j" && has_value) {
+      jobs = std::max(1, std::atoi(argv[++index]));
+    } else if (argument == "--scl-period" && has_value) {
       tb::Bench::scl_period = std::atoi(argv[++index]);
-      continue;
-    }
-    names.push_back(argv[index]);
-  }
-
-  for (const std::string& name : names) {
-    if (name == "-h" || name == "--help" || name == "list") {
+    } else if (argument == "--known-fail" && has_value) {
+      add_names(argv[++index], known);
+    } else if (argument == "--known-failures" && has_value) {
+      known_file = argv[++index];
+      known_file_given = true;
+    } else if (argument == "--targets") {
+      list_targets();
+      return 0;
+    } else if (argument == "-h" || argument == "--help" || argument == "list") {
       usage();
       return 0;
+    } else {
+      names.push_back(argument);
     }
+  }
+  if (!read_known(known_file, known_file_given, known)) {
+    std::printf("0 passed, 1 failed\n");
+    return 1;
   }
   if (names.empty()) names.push_back("default");
 
+  std::vector<const tb::TestCase*> selected;
   for (const std::string& name : names) {
     bool found = false;
     for (const tb::TestCase& test : tb::test_cases()) {
-      bool match = name == test.name || name == "all" || (name == "default" && !test.later) ||
-                   (name == "later" && test.later);
-      if (match) {
+      bool match = name == test.name || name == "all" || (name == "default" && !test.extended) ||
+                   (name == "extended" && test.extended);
+      if (match && std::find(selected.begin(), selected.end(), &test) == selected.end())
         selected.push_back(&test);
-        found = true;
-      }
+      found |= match;
     }
     if (!found) {
       std::printf("unknown test %s\n", name.c_str());
@@ -80,9 +200,43 @@ int main(int argc, char** argv) {
       return 1;
     }
   }
+  for (const std::string& name : known) {
+    bool exists = false;
+    for (const tb::TestCase& test : tb::test_cases()) exists |= test.name == name;
+    if (!exists) std::printf("known failure %s names no test\n", name.c_str());
+  }
 
+  std::map<std::string, bool> results = run_tests(selected, jobs, verbose);
+
+  // SUMMARY
   int passed = 0, failed = 0;
-  for (const tb::TestCase* test : selected) (run_test(*test, verbose) ? passed : failed)++;
-  std::printf("%d passed, %d failed\n", passed, failed);
+  std::vector<std::string> known_failed, known_passed, unexpected;
+  for (const tb::TestCase* test : selected) {
+    bool pass = results[test->name];
+    bool is_known = known.count(test->name) > 0;
+    if (pass) {
+      ++passed;
+      if (is_known) known_passed.push_back(test->name);
+    } else if (is_known) {
+      known_failed.push_back(test->name);
+    } else {
+      ++failed;
+      unexpected.push_back(test->name);
+    }
+  }
+  auto join = [](const std::vector<std::string>& list) {
+    std::string text;
+    for (const std::string& name : list) text += (text.empty() ? "" : ", ") + name;
+    return text;
+  };
+  std::printf("\n");
+  if (!unexpected.empty()) std::printf("failed: %s\n", join(unexpected).c_str());
+  if (!known_failed.empty())
+    std::printf("known failures, not counted: %s\n", join(known_failed).c_str());
+  if (!known_passed.empty())
+    std::printf("known failures that now pass: %s\n", join(known_passed).c_str());
+  std::printf("%d passed, %d failed", passed, failed);
+  if (!known_failed.empty()) std::printf(", %zu known failures", known_failed.size());
+  std::printf("\n");
   return failed ? 1 : 0;
 }

@@ -295,34 +295,36 @@ void reset_traffic(Bench& bench) {
   require_frames(bench, 40);
 }
 
+// An I2C START, a hit and a command word each come in the first cycle after reset. After a
+// phase-1 release that cycle is no strobe cycle, so it carries random hits and a random command
+// that must be ignored, and the directed ones follow in the strobe cycle of crossing 1.
 void first_access(Bench& bench) {
   ChipSetup setup;
   for (bool phase1 : {false, true}) {
+    bench.set_reset_noise(true);
     bench.assert_reset();
     bench.run(4);
     bench.release_reset(phase1);
     bench.step();
 
-    // I2C START in the first cycle out of reset; with a phase-1 release that cycle is no
-    // strobe cycle, so only hits and commands are checked there
-    int transfer = -1;
-    if (!phase1) {
-      transfer = bench.i2c.write(
-          fv::reg::kLatency,
-          {static_cast<uint16_t>(setup.latency),
-           static_cast<uint16_t>(setup.before | (setup.after << 4)),
-           static_cast<uint16_t>(setup.late_bound), static_cast<uint16_t>(setup.link_rate)},
-          true);
-    }
+    int transfer = bench.i2c.write(
+        fv::reg::kLatency,
+        {static_cast<uint16_t>(setup.latency),
+         static_cast<uint16_t>(setup.before | (setup.after << 4)),
+         static_cast<uint16_t>(setup.late_bound), static_cast<uint16_t>(setup.link_rate)},
+        phase1 ? 1 : 0);
     for (int quadrant = 0; quadrant < 4; ++quadrant)
       for (int crossing = 1; crossing <= 3; ++crossing)
         bench.front_end.add_hit(crossing, pixel_of(quadrant, 7 * crossing + quadrant));
+
+    // the first window lies before the reset and is expired, the second holds every hit
     bench.commands.schedule(1, command::kL1aBc0);
     bench.commands.schedule(setup.latency + 2, command::kL1a);
     wait_reset_end(bench);
+    bench.set_reset_noise(false);
     bench.check(bench.crossing() == 1, "first crossing after reset not seen");
 
-    if (transfer >= 0) bench.wait_i2c(transfer);
+    bench.wait_i2c(transfer);
     bench.run_until(setup.latency + 60);
     bench.expect_no_strobe_errors = !phase1;
     bench.configure(setup);
@@ -330,9 +332,116 @@ void first_access(Bench& bench) {
   }
   require_frames(bench, 4);
   require_all_hits(bench);
+  if (bench.checker.tally().status_bits.count(3) == 0)
+    bench.error("expected the expired flag on the windows from before the reset, seen none");
 }
 
-// LATER FEATURES
+// Reset with frames on the link, triggers pending, the ring partly full and an I2C read on the
+// bus. RING_BUSY_FREE at 900 makes o_busy show that a ring holds more than 124 hits. The
+// register defaults are the target setup, so the chip is not configured after the reset.
+void reset_mid_traffic(Bench& bench) {
+  struct Variant {
+    int crossings_low;
+    bool phase1;
+  };
+  ChipSetup setup;
+  for (Variant variant : {Variant{3, false}, Variant{1, false}, Variant{5, true}}) {
+    bench.reset();
+    bench.expect_no_strobe_errors = true;
+    bench.write(fv::reg::kRingBusyFree, 900);
+    bench.commands.set_orbit(bench.crossing() + 7, setup.orbit_length);
+    bench.front_end.set_occupancy(0.02);
+    uint64_t first = first_l1a(bench, setup);
+    bench.commands.set_l1a_rate(kOneMegahertz, first);
+    bench.run_until(first + 200);
+
+    // six L1As three crossings apart, reset while the second frame is on the link
+    bench.commands.set_l1a_rate(0.0);
+    uint64_t base = bench.crossing() + 2;
+    for (int index = 0; index < 6; ++index)
+      bench.commands.schedule(base + 3 * index, command::kL1a);
+    bench.run_until(base + 16);
+    for (int index = 0; index < 500 && !bench.link_busy(); ++index) bench.step();
+    size_t pending = bench.model.expected().size();
+    bench.check(bench.link_busy(), "no frame on the link to cut by reset");
+    bench.check(pending >= 3,
+                "expected at least 3 triggers pending at the reset, seen " + std::to_string(pending));
+    bench.check(bench.busy_output(), "expected o_busy from a ring with more than 124 hits");
+
+    int transfer = bench.i2c.read(fv::reg::kCounter, fv::kCounterCount);
+    bench.run(40);
+    bench.set_reset_noise(true);
+    bench.reset(variant.crossings_low, variant.phase1);
+    bench.set_reset_noise(false);
+    bench.check(bench.i2c.result(transfer).done, "I2C read not ended by the reset");
+    bench.check(!bench.busy_output(), "o_busy after reset with empty rings and no trigger");
+    std::printf("  reset for %d crossings, released in phase %d: %zu triggers pending before it\n",
+                variant.crossings_low, variant.phase1 ? 1 : 0, pending);
+
+    // The phase that the strobe check expects after reset is not specified.
+    bench.expect_no_strobe_errors = !variant.phase1;
+    bench.commands.set_orbit(bench.crossing() + 3, setup.orbit_length);
+    first = first_l1a(bench, setup);
+    bench.commands.set_l1a_rate(kOneMegahertz, first);
+    bench.run_until(first + 1000);
+    bench.finish();
+  }
+  require_frames(bench, 60);
+}
+
+// EC0 and link resets at random crossings of the target traffic. Then EC0s fall in the
+// crossings where calibration and self triggers are accepted, and each such trigger takes its
+// L1ID before the EC0 takes effect.
+void ec0_link_reset(Bench& bench) {
+  ChipSetup setup;
+  begin(bench, setup);
+  bench.front_end.set_occupancy(0.02);
+  uint64_t first = first_l1a(bench, setup);
+  bench.commands.set_l1a_rate(kOneMegahertz, first);
+  bench.run_until(first + 100);
+
+  int ec0s = 0, link_resets = 0;
+  for (int round = 0; round < 16; ++round) {
+    bench.run(50 + static_cast<int>(bench.random() % 250));
+    bool link = bench.random() % 3 == 0;
+    bench.commands.schedule(bench.crossing() + 1, link ? command::kLinkReset : command::kEc0);
+    (link ? link_resets : ec0s)++;
+  }
+  bench.run(500);
+  std::printf("  traffic: %d EC0s, %d link resets\n", ec0s, link_resets);
+
+  // calibration trigger in the crossing of an EC0
+  bench.commands.set_l1a_rate(0.0);
+  bench.drain();
+  bench.write(fv::reg::kLatency, {32, 0x11, 8, 2, fv::kSourceCalibration, 12, 33});
+  std::vector<uint16_t> enable(16, 0x0001);
+  bench.write(fv::reg::kInjectEnable, enable);
+  for (int index = 0; index < 3; ++index) {
+    uint64_t cal = bench.crossing() + 10;
+    bench.commands.schedule(cal, command::kCal);
+    bench.commands.schedule(cal + 1 + 33, command::kEc0);
+    bench.run_until(cal + 120);
+  }
+
+  // self trigger in the crossing of an EC0
+  bench.front_end.set_occupancy(0.005);
+  bench.write(fv::reg::kTriggerSource, fv::kSourceSelf);
+  bench.run(20);
+  for (int index = 0; index < 3; ++index) {
+    uint64_t burst = bench.crossing() + 10;
+    for (int hit = 0; hit < 14; ++hit)
+      bench.front_end.add_hit(burst, pixel_of(hit % 4, 5 * index + hit));
+    bench.commands.schedule(burst + 1, command::kEc0);
+    bench.run_until(burst + 100);
+  }
+
+  // no self trigger may come while finish() reads the counters
+  bench.front_end.set_occupancy(0.0);
+  bench.finish();
+  require_frames(bench, 60);
+}
+
+// TRIGGERS AND LINK
 
 void overflow_ec0(Bench& bench) {
   ChipSetup setup;
@@ -359,6 +468,8 @@ void overflow_ec0(Bench& bench) {
   if (bench.checker.tally().overflow_frames < 5)
     bench.error("expected overflow frames after 44 L1As at 320 Mb/s, seen " +
                 std::to_string(bench.checker.tally().overflow_frames));
+  if (bench.checker.tally().status_bits.count(9) == 0)
+    bench.error("expected the EC0-overflow flag after two EC0s while a record waits, seen none");
 }
 
 void link_reset(Bench& bench) {
@@ -446,7 +557,7 @@ void calibration(Bench& bench) {
   begin(bench, setup);
   bench.front_end.set_occupancy(0.005);
 
-  // eight pixels per quadrant, within the on-time limit of 24
+  // one pixel per column, four per quadrant
   std::vector<uint16_t> enable(16, 0);
   for (int column = 0; column < 16; ++column) enable[column] = 0x0101;
   bench.write(fv::reg::kInjectEnable, enable);
@@ -454,11 +565,36 @@ void calibration(Bench& bench) {
   for (int index = 0; index < 8; ++index) bench.commands.schedule(base + 80 * index, command::kCal);
   bench.run_until(base + 80 * 8 + 60);
 
-  // every pixel of quadrant 3: more than 24 hits, the rest late and flagged
+  // Every pixel of quadrant 3 gives 64 hits in one crossing, of which at most 2 (L + 1) = 18
+  // are on time. The rest are late and flagged.
+  const int on_time_limit = 2 * (setup.late_bound + 1);
   for (int column = 12; column < 16; ++column) enable[column] = 0xFFFF;
   bench.write(fv::reg::kInjectEnable, enable);
-  bench.commands.schedule(bench.crossing() + 10, command::kCal);
-  bench.run(120);
+  uint64_t cal = bench.crossing() + 10;
+  int64_t response = static_cast<int64_t>(cal) + 2;
+  int pulse_hits = -1, pulse_status = 0;
+  bench.checker.observer = [&](const LinkFrame& link, const fv::ExpectedFrame& expected) {
+    if (expected.trigger_crossing != response) return;
+    pulse_hits = 0;
+    pulse_status = link.frame.status;
+    for (const fv::Hit& hit : link.frame.hits[3])
+      pulse_hits += hit.tag == static_cast<int>(response % fv::kTagModulus);
+  };
+  bench.commands.schedule(cal, command::kCal);
+  bench.run(250);
+  bench.checker.observer = nullptr;
+  std::printf("  64-pixel pulse in quadrant 3: %d hits on time (limit %d), status 0x%04X\n",
+              pulse_hits, on_time_limit, pulse_status);
+  if (pulse_hits < 0)
+    bench.error("no frame for the trigger of the 64-pixel pulse");
+  else if (pulse_hits > on_time_limit)
+    bench.error("64-pixel pulse in quadrant 3: expected at most " +
+                std::to_string(on_time_limit) + " hits on time, seen " +
+                std::to_string(pulse_hits));
+  if (pulse_hits >= 0 &&
+      (!(pulse_status & fv::kStatusLate) || !(pulse_status & fv::status_quadrant_bit(3))))
+    bench.error("64-pixel pulse in quadrant 3: expected the late flag with quadrant 3, seen "
+                "status " + std::to_string(pulse_status));
 
   // CAL in the external mode injects without a trigger
   bench.write(fv::reg::kTriggerSource, fv::kSourceExternal);
@@ -555,15 +691,92 @@ void command_errors(Bench& bench) {
   bench.finish();
 }
 
-void upsets(Bench& bench) {
+// UPSETS
+
+// Target traffic with one bit flip per 10,000 cycles. Corrupted hits may leave in flagged frames
+// only, every L1A must give one frame in L1ID order, and the three copies of a flipped register
+// are read back one cycle after the flip. A burst of L1As every 2,000 crossings, when asked
+// for, keeps the FIFOs filled for a while, so more flips land in words that are still read.
+void upset_run(Bench& bench, const std::vector<UpsetKind>& kinds, int crossings,
+               const ChipSetup& setup, int burst = 0,
+               const std::vector<std::string>& flop_rams = {}) {
+  constexpr uint64_t kInterval = 10000;
+  constexpr int kBurstSpacing = 2000;
+  begin(bench, setup);
+  bench.upsets.find_targets();
+  if (!flop_rams.empty()) bench.upsets.keep_only(UpsetKind::kFlopRam, flop_rams);
   bench.upsets_injected = true;
-  bench.error("upset injection through public signals is not wired in the harness yet");
+  bench.tolerate_assertions();
+  bench.checker.allow_upset_flags = true;
+  bench.front_end.set_occupancy(0.02);
+  bench.commands.set_l1a_rate(kOneMegahertz, first_l1a(bench, setup));
+  bench.upsets.start(kinds, kInterval);
+  uint64_t end = bench.crossing() + crossings;
+  while (bench.crossing() < end) {
+    for (int index = 0; index < burst; ++index)
+      bench.commands.schedule(bench.crossing() + 1 + index, command::kL1a);
+    bench.run(std::min<int>(kBurstSpacing, static_cast<int>(end - bench.crossing())));
+  }
+  bench.upsets.stop();
+  bench.finish();
+
+  std::vector<uint16_t> counters = bench.read(fv::reg::kCounter, fv::kCounterCount);
+  uint16_t status = bench.read(fv::reg::kStatus, 1)[0];
+  const UpsetInjector::Figures& figures = bench.upsets.figures();
+  const Tally& tally = bench.checker.tally();
+  for (UpsetKind kind : kinds)
+    std::printf("  flips into %s: %" PRIu64 " (%zu targets)\n", upset_kind_name(kind),
+                figures.injected[static_cast<int>(kind)], bench.upsets.count(kind));
+  std::printf("  copies read back %" PRIu64 ", disagreeing %" PRIu64 "\n", figures.copies_checked,
+              figures.copies_disagree);
+  std::printf("  L1As %" PRIu64 ", frames %" PRIu64 ", flagged %" PRIu64
+              ", unflagged corruptions %" PRIu64 "\n",
+              bench.commands.l1as(), tally.frames, tally.flagged_frames,
+              tally.unflagged_corruptions);
+  int mismatches = 0;
+  for (int counter = 11; counter <= 16; ++counter) mismatches += counters[counter];
+  std::printf("  counters: hit %d/%d, index %d/%d, event word %d/%d, trigger entry %d/%d "
+              "(corrected/uncorrectable), command corrected %d, triplication mismatches %d, "
+              "status 0x%04X\n",
+              counters[0], counters[1], counters[2], counters[3], counters[4], counters[5],
+              counters[6], counters[7], counters[8], mismatches, status);
+
+  if (tally.frames != bench.commands.l1as())
+    bench.error("expected one frame per L1A, " + std::to_string(bench.commands.l1as()) +
+                " L1As, seen " + std::to_string(tally.frames) + " frames");
+  uint64_t register_flips = figures.injected[static_cast<int>(UpsetKind::kRegister)];
+  if (register_flips > 0 && !(status & fv::kStatusRegTmrMismatch))
+    bench.error("STATUS: expected the triplication mismatch bit after " +
+                std::to_string(register_flips) + " register flips, seen " +
+                std::to_string(status));
+}
+
+void upsets(Bench& bench) {
+  upset_run(bench, {UpsetKind::kRegister, UpsetKind::kSram, UpsetKind::kCommand}, 300000,
+            ChipSetup());
+}
+
+// Event FIFO words and trigger FIFO entries. LATENCY is 100 so that no trigger of a burst
+// waits long enough to expire.
+void upsets_flop_ram(Bench& bench) {
+  ChipSetup setup;
+  setup.latency = 100;
+  upset_run(bench, {UpsetKind::kFlopRam}, 150000, setup, 16, {".u_builder.", ".u_matcher."});
+}
+
+void upsets_long(Bench& bench) {
+  upset_run(bench,
+            {UpsetKind::kRegister, UpsetKind::kSram, UpsetKind::kCommand, UpsetKind::kFlopRam},
+            3000000, ChipSetup(), 0, {".u_builder.", ".u_matcher."});
 }
 
 }  // namespace
 
 const std::vector<TestCase>& test_cases() {
   static const std::vector<TestCase> cases = {
+      {"upsets", 210, 1200000, false, upsets},
+      {"upsets_flop_ram", 211, 800000, false, upsets_flop_ram},
+      {"target", 107, 4000000, false, target},
       {"smoke", 101, 4000000, false, smoke},
       {"random_1pct", 102, 4000000, false, random_1pct},
       {"random_2pct", 103, 4000000, false, random_2pct},
@@ -571,19 +784,20 @@ const std::vector<TestCase>& test_cases() {
       {"overlap", 105, 2000000, false, overlap},
       {"expiry", 105, 2000000, false, expiry},
       {"header_latency", 106, 6000000, false, header_latency},
-      {"target", 107, 4000000, false, target},
       {"reset_traffic", 108, 3000000, false, reset_traffic},
+      {"reset_mid_traffic", 110, 3000000, false, reset_mid_traffic},
       {"first_access", 109, 2000000, false, first_access},
-      {"overflow_ec0", 201, 4000000, true, overflow_ec0},
-      {"link_reset", 202, 3000000, true, link_reset},
-      {"bc0_off_orbit", 203, 2000000, true, bc0_off_orbit},
-      {"self_trigger", 204, 2000000, true, self_trigger},
-      {"calibration", 205, 2000000, true, calibration},
-      {"late_bound_change", 206, 3000000, true, late_bound_change},
-      {"latency_change", 207, 3000000, true, latency_change},
-      {"ring_overflow", 208, 4000000, true, ring_overflow},
-      {"command_errors", 209, 2000000, true, command_errors},
-      {"upsets", 210, 100000, true, upsets},
+      {"ec0_link_reset", 111, 3000000, false, ec0_link_reset},
+      {"overflow_ec0", 201, 4000000, false, overflow_ec0},
+      {"link_reset", 202, 3000000, false, link_reset},
+      {"bc0_off_orbit", 203, 2000000, false, bc0_off_orbit},
+      {"self_trigger", 204, 2000000, false, self_trigger},
+      {"calibration", 205, 2000000, false, calibration},
+      {"late_bound_change", 206, 3000000, false, late_bound_change},
+      {"latency_change", 207, 3000000, false, latency_change},
+      {"ring_overflow", 208, 4000000, false, ring_overflow},
+      {"command_errors", 209, 2000000, false, command_errors},
+      {"upsets_long", 212, 7000000, true, upsets_long},
   };
   return cases;
 }

@@ -13,7 +13,7 @@ struct TestCase {
   std::string name;
   uint64_t seed;
   uint64_t max_cycles;
-  bool later;  // waits for a feature or step of the design; not in the default suite
+  bool extended;  // long run, left out of the default suite
   std::function<void(Bench&)> body;
 };
 

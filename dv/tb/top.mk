@@ -1,13 +1,12 @@
-# Top-level C++ testbench, run from the repository root:
-#   make -f dv/tb/top.mk            build build/top/Vfv_roc_top
-#   make -f dv/tb/top.mk top-test   build and run the default suite
-
 VERILATOR ?= verilator
 TOP_BUILD ?= build/top
 TOP_FILELIST ?= rtl/fv_roc_sim.f
 TOP_JOBS ?= 2
+TOP_TIMEOUT ?= 900
+TOP_OBJCACHE := $(shell command -v ccache 2> /dev/null)
 
 TOP_BINARY := $(TOP_BUILD)/Vfv_roc_top
+TOP_RESULT := $(TOP_BUILD)/suite.result
 TOP_CPP := $(wildcard dv/tb/*.cpp) dv/model/fv_model.cpp
 TOP_DEPENDS := $(TOP_CPP) $(wildcard dv/tb/*.h dv/model/*.h) $(TOP_FILELIST) \
 	$(wildcard rtl/*.f rtl/*.sv rtl/*/*.sv)
@@ -15,15 +14,17 @@ TOP_DEPENDS := $(TOP_CPP) $(wildcard dv/tb/*.h dv/model/*.h) $(TOP_FILELIST) \
 # Verilator puts -CFLAGS after OPT_FAST for its own files and before it for the harness files,
 # so the generated model builds with TOP_MODEL_OPT and the harness with -O2. At -O1 the model
 # compiles in half the time of -O2 and runs as fast. Random initial state needs
-# --x-initial unique; the harness seeds it per test.
+# --x-initial unique; the harness seeds it per test. Upsets reach the public arrays through VPI.
 TOP_MODEL_OPT ?= -O1
-TOP_VFLAGS := --cc --exe --build --assert --no-timing \
+TOP_VFLAGS := --cc --exe --build --assert --no-timing --vpi \
 	--top-module fv_roc_top -f $(TOP_FILELIST) \
 	--x-assign unique --x-initial unique --threads 1 \
 	--Mdir $(TOP_BUILD) -o Vfv_roc_top --build-jobs $(TOP_JOBS) \
 	-CFLAGS "$(TOP_MODEL_OPT) -std=c++17 -I$(CURDIR)/dv/model -I$(CURDIR)/dv/tb" \
-	-MAKEFLAGS "OPT_FAST=-O2 OPT_SLOW=-O1 OPT_GLOBAL=-O1"
+	-MAKEFLAGS "OPT_FAST=-O2 OPT_SLOW=-O1 OPT_GLOBAL=-O1 OBJCACHE=$(TOP_OBJCACHE)"
 
+# TARGETS
+# Run from the repository root, alone (make -f dv/tb/top.mk top-test) or from the Makefile.
 .PHONY: top-build top-test
 
 top-build: $(TOP_BINARY)
@@ -33,4 +34,24 @@ $(TOP_BINARY): $(TOP_DEPENDS)
 	$(VERILATOR) $(TOP_VFLAGS) $(abspath $(TOP_CPP))
 
 top-test: $(TOP_BINARY)
-	$(TOP_BINARY)
+	$(TOP_BINARY) -j $(TOP_JOBS)
+
+# Result line for make test: PASS, FAIL, BUILD or TIMEOUT, as for the unit tests.
+$(TOP_RESULT): $(TOP_DEPENDS) FORCE
+	@mkdir -p $(@D)
+	@if $(MAKE) -f dv/tb/top.mk top-build > $(@D)/build.log 2>&1; then \
+	  status=0; timeout $(TOP_TIMEOUT) $(TOP_BINARY) -j $(TOP_JOBS) > $(@D)/run.log 2>&1 || \
+	    status=$$?; \
+	  if [ $$status -eq 0 ]; then echo "PASS top-level suite" > $@; \
+	  elif [ $$status -eq 124 ]; then \
+	    echo "TIMEOUT top-level suite (after $(TOP_TIMEOUT) s, see $(@D)/run.log)" > $@; \
+	  else echo "FAIL top-level suite (exit $$status, see $(@D)/run.log)" > $@; fi; \
+	  grep -E '^(known failures|[0-9]+ passed, [0-9]+ failed)' $(@D)/run.log | \
+	    sed 's|^|  top-level: |' || true; \
+	else \
+	  echo "BUILD top-level suite (see $(@D)/build.log)" > $@; \
+	fi
+
+TEST_RESULTS += $(TOP_RESULT)
+
+FORCE:
