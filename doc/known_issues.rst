@@ -17,7 +17,21 @@ Missed targets
 Failing tests
 -------------
 
-FAILING_TESTS
+No test fails at present, so ``dv/tb/known_failures.txt`` is not needed.
+
+Mutants
+-------
+
+The first draw of 30 rows (``dv/mutants/mutants.tsv``) was run with ``make mutants``: 25 were
+killed and one is waived as equivalent (D1-06). The mutants do not run in CI yet, because these
+four still need a test that kills them:
+
+* D1-23 survives. It lets an uncorrectable trigger FIFO entry wait for its window to close before
+  the head shows it closed. No matcher test checks that such an entry is closed at once.
+* D1-28 survives. It changes the sync burst that the framer sends after recovering from an unused
+  state code, which only an upset in two copies can reach and no builder test forces.
+* D1-01 and D1-07 run past the wall-clock limit in the builder testbench, which is no kill. The
+  builder testbench needs a cycle watchdog that ends such a run.
 
 Weaknesses
 ----------

@@ -67,7 +67,8 @@ while IFS=$'\t' read -r id unit file line class operator old new test waiver; do
   while [ "$(jobs -rp | wc -l)" -ge "$jobs" ]; do
     wait -n || true
   done
-  run_one "$id" "$file" "$line" "$old" "$new" "$test" "${waiver:--}" &
+  # Each job gets its own stdin, so nothing it runs can eat rows of the table.
+  run_one "$id" "$file" "$line" "$old" "$new" "$test" "${waiver:--}" < /dev/null &
 done < "$table"
 wait
 
