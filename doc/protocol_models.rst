@@ -56,11 +56,11 @@ FIFO overflow, the event FIFO credits and configuration changes.
 Runs
 ----
 
-===================  ============  =================  ===================
+===================  ============  =================  ==========================
 Model                States        Result             Time on 8 threads
-===================  ============  =================  ===================
-trigger flow         638,179       no error           2 s
-ring pipeline        19,844,337    no error           about 30 s
-===================  ============  =================  ===================
+===================  ============  =================  ==========================
+trigger flow         638,179       no error           2 to 4 s
+ring pipeline        19,844,337    no error           30 s idle, 117 s loaded
+===================  ============  =================  ==========================
 
-Figures from ``make model``.
+Figures from ``make model``. Both models stay well under five minutes.
