@@ -363,6 +363,21 @@ package fv_pkg;
     return checks + 1;
   endfunction
 
+  // SECDED DATA POSITION: place of data bit `index` in the Hamming word, skipping powers of two
+  function automatic int secded_data_position(input int index);
+    int position;
+    int placed;
+    position = 0;
+    placed   = -1;
+    while (placed < index) begin
+      position++;
+      if ((position & (position - 1)) != 0) begin
+        placed++;
+      end
+    end
+    return position;
+  endfunction
+
   // AGE OF A TAG
   function automatic logic [TAG_W-1:0] tag_age(input logic [TAG_W-1:0] now, input logic [TAG_W-1:0] tag);
     return now - tag;

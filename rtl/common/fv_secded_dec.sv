@@ -13,41 +13,25 @@ module fv_secded_dec #(
   localparam int CHECKS = CODE_W - 1;
   localparam int POSITIONS = DATA_W + CHECKS;
 
-  // Position of data bit `index` in the Hamming word, skipping the powers of two.
-  function automatic int data_position(input int index);
-    int position;
-    int placed;
-    position = 0;
-    placed   = -1;
-    while (placed < index) begin
-      position++;
-      if ((position & (position - 1)) != 0) begin
-        placed++;
-      end
-    end
-    return position;
-  endfunction
-
-  // Data bits covered by check `check`.
-  function automatic logic [DATA_W-1:0] check_mask(input int check);
-    logic [DATA_W-1:0] mask;
-    mask = '0;
-    for (int i = 0; i < DATA_W; i++) begin
-      mask[i] = ((data_position(i) >> check) & 1) != 0;
-    end
-    return mask;
-  endfunction
-
   logic [CHECKS-1:0] syndrome;
   logic              parity_error;
   logic              syndrome_valid;
   logic [DATA_W-1:0] flip;
 
   // SYNDROME
-  for (genvar j = 0; j < CHECKS; j++) begin : g_syndrome
-    localparam logic [DATA_W-1:0] MASK = check_mask(j);
-    assign syndrome[j] = (^(i_data & MASK)) ^ i_code[j];
-  end
+  // The decoder forms its own overall parity over the received word, so the encoder's is unread.
+  // verilator lint_off UNUSEDSIGNAL
+  logic [CODE_W-1:0] expected;
+  // verilator lint_on UNUSEDSIGNAL
+
+  fv_secded_enc #(
+      .DATA_W(DATA_W)
+  ) u_encode (
+      .i_data(i_data),
+      .o_code(expected)
+  );
+
+  assign syndrome = expected[CHECKS-1:0] ^ i_code[CHECKS-1:0];
 
   assign parity_error = (^i_data) ^ (^i_code);
 
@@ -60,7 +44,7 @@ module fv_secded_dec #(
 
   // CORRECTION
   for (genvar i = 0; i < DATA_W; i++) begin : g_flip
-    localparam logic [CHECKS-1:0] POSITION = CHECKS'(data_position(i));
+    localparam logic [CHECKS-1:0] POSITION = CHECKS'(fv_pkg::secded_data_position(i));
     assign flip[i] = parity_error && (syndrome == POSITION);
   end
 

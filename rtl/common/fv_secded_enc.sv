@@ -9,27 +9,12 @@ module fv_secded_enc #(
 
   localparam int CHECKS = CODE_W - 1;
 
-  // Position of data bit `index` in the Hamming word, skipping the powers of two.
-  function automatic int data_position(input int index);
-    int position;
-    int placed;
-    position = 0;
-    placed   = -1;
-    while (placed < index) begin
-      position++;
-      if ((position & (position - 1)) != 0) begin
-        placed++;
-      end
-    end
-    return position;
-  endfunction
-
   // Data bits covered by check `check`.
   function automatic logic [DATA_W-1:0] check_mask(input int check);
     logic [DATA_W-1:0] mask;
     mask = '0;
     for (int i = 0; i < DATA_W; i++) begin
-      mask[i] = ((data_position(i) >> check) & 1) != 0;
+      mask[i] = ((fv_pkg::secded_data_position(i) >> check) & 1) != 0;
     end
     return mask;
   endfunction
