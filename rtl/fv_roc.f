@@ -7,6 +7,7 @@ rtl/common/fv_sram_sp.sv
 rtl/common/fv_ram_flop.sv
 rtl/common/fv_sync.sv
 rtl/common/fv_reset_sync.sv
+rtl/common/fv_run_flag.sv
 
 rtl/column/fv_column_pkg.sv
 rtl/column/fv_column.sv

@@ -23,6 +23,7 @@ module fv_roc_top
   // RESET
   logic                                                rst_n;
   logic         [TMR_COPIES-1:0]                       rst_tmr_n;
+  logic         [TMR_COPIES-1:0]                       release_tmr_n;
 
   // SHARED STATE
   timebase_t                                           timebase;
@@ -90,7 +91,8 @@ module fv_roc_top
     .i_clk      (i_clk),
     .i_rst_n    (i_rst_n),
     .o_rst_n    (rst_n),
-    .o_rst_tmr_n(rst_tmr_n)
+    .o_rst_tmr_n    (rst_tmr_n),
+    .o_release_tmr_n(release_tmr_n)
   );
 
   // FAST COMMANDS AND TIME BASE

@@ -5,7 +5,8 @@ module fv_reset_sync #(
     input  logic                          i_clk,
     input  logic                          i_rst_n,
     output logic                          o_rst_n,
-    output logic [fv_pkg::TMR_COPIES-1:0] o_rst_tmr_n
+    output logic [fv_pkg::TMR_COPIES-1:0] o_rst_tmr_n,
+    output logic [fv_pkg::TMR_COPIES-1:0] o_release_tmr_n
 );
 
   localparam int COPIES = fv_pkg::TMR_COPIES;
@@ -27,6 +28,7 @@ module fv_reset_sync #(
     end
 
     assign o_rst_tmr_n[k] = chain_r[k][STAGES-1];
+    assign o_release_tmr_n[k] = chain_r[k][STAGES-2];
   end
 
   // VOTE

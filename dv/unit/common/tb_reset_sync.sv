@@ -11,6 +11,8 @@ module reset_sync_bench #(
   logic                               pin_n;
   logic                               rst_n;
   logic            [ COPIES-1:0]      rst_tmr_n;
+  logic            [ COPIES-1:0]      release_tmr_n;
+  logic                               run_flag;
   logic            [        3:0]      data;
   logic            [        3:0]      data_q;
 
@@ -28,7 +30,14 @@ module reset_sync_bench #(
       .i_clk      (i_clk),
       .i_rst_n    (pin_n),
       .o_rst_n    (rst_n),
-      .o_rst_tmr_n(rst_tmr_n)
+      .o_rst_tmr_n    (rst_tmr_n),
+      .o_release_tmr_n(release_tmr_n)
+  );
+
+  fv_run_flag u_run_flag (
+      .i_clk          (i_clk),
+      .i_release_tmr_n(release_tmr_n),
+      .o_run          (run_flag)
   );
 
   fv_sync #(
@@ -91,6 +100,8 @@ module reset_sync_bench #(
         expected_rst_n = pin_history[STAGES-1];
         check(rst_n === expected_rst_n && rst_tmr_n === {COPIES{expected_rst_n}}, $sformatf(
               "reset %b expected %b", rst_n, expected_rst_n));
+        check(run_flag === expected_rst_n, $sformatf("run flag %b with reset %b", run_flag,
+              expected_rst_n));
       end
 
       // the data synchronizer shows its reset value until STAGES edges after the internal reset
@@ -111,6 +122,7 @@ module reset_sync_bench #(
         @(posedge i_clk);
         #1;
         check(rst_n === 1'b1, $sformatf("upset in chain %0d reached the voted reset", copy));
+        check(run_flag === 1'b1, $sformatf("upset in chain %0d reached the run flag", copy));
       end
       check(rst_tmr_n === '1, $sformatf("chain %0d flushed", copy));
       @(negedge i_clk);
