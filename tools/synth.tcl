@@ -54,6 +54,7 @@ synthesize -stages $output_dir/stages
 report_results > $output_dir/results.txt
 report_cell_usage > $output_dir/cells.txt
 report_checks -path_count 4 > $output_dir/timing.txt
+report_checks -path_count 300 -format end > $output_dir/endpoints.txt
 report_estimate > $output_dir/estimate.txt
 write_netlist $output_dir/$top.v
 write_register_record $output_dir/registers.tsv
