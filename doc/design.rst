@@ -453,8 +453,17 @@ only the sweep counts trigger entry errors.
 **Reset chains.** ``fv_reset_sync`` has three separate two-stage chains, which have no reset and
 are marked ``keep``. Chain ``k`` resets copy ``k`` of each ``fv_tmr_reg``, so an upset in one
 chain resets one copy and the vote repairs it. The voted output ``rst_n`` resets the plain flops
-that have a reset, gates the index write and the ring ports and resets the I2C synchronizer. The
-phase and counter registers of ``fv_timing`` take no chain and are reset through their next value.
+that have a reset and the I2C synchronizer. The phase and counter registers of ``fv_timing`` take
+no chain and are reset through their next value.
+
+**Out-of-reset flags.** The voted reset reaches some 35,000 registers, so after layout it is a deep
+buffer tree and any logic cone it enters becomes a long path. It therefore drives only the reset
+terms of registers. Ports that must refuse transfers while their unit is in reset (hit sampling,
+command words, the collector's ready, the ring's write accept and read ready, trigger and pop
+terms) take the unit's own flag from ``fv_run_flag`` instead. The flag is three ``keep`` flops fed
+by the three chains one stage before their end and voted, so it rises in the cycle in which the
+internal reset ends and the port timing of the specification is unchanged. Its fan-out stays
+inside the unit, and an upset in one flop is outvoted.
 
 Inter-unit timing
 -----------------

@@ -28,17 +28,28 @@ run_one() {
   mkdir -p "$copy"
   tar -C "$root" --exclude=./build --exclude=./.git -cf - . | tar -C "$copy" -xf -
 
-  # the line must still read as drawn
-  if ! OLD="$old" NEW="$new" awk -v target="$line" '
-      NR == target { if ($0 != ENVIRON["OLD"]) { missing = 1 } else { $0 = ENVIRON["NEW"] } }
-      { print }
-      END { exit missing ? 3 : 0 }' "$root/$file" > "$copy/$file"; then
+  # The line is taken where it was drawn, or where its text stands now if edits moved it; a
+  # text found more than once is taken nearest the drawn line.
+  local target
+  target=$(OLD="$old" awk -v drawn="$line" '
+      $0 == ENVIRON["OLD"] {
+        distance = NR > drawn ? NR - drawn : drawn - NR
+        if (best == "" || distance < best_distance) { best = NR; best_distance = distance }
+      }
+      END { print best }' "$root/$file" 2> /dev/null || true)
+
+  if [ -z "$target" ]; then
+    verdict="stale"
+  elif ! OLD="$old" NEW="$new" awk -v target="$target" '
+      NR == target { $0 = ENVIRON["NEW"] }
+      { print }' "$root/$file" > "$copy/$file"; then
     verdict="stale"
   elif [ "$test" = "-" ]; then
     verdict="no-test"
   else
     rm -f "$copy/build/$test.result"
-    make -C "$copy" TEST_TIMEOUT="$timeout_seconds" "build/$test.result" > "$copy/make.log" 2>&1 || true
+    CCACHE_DIR="$root/build/ccache" make -C "$copy" JOBS="$build_jobs" \
+      TEST_TIMEOUT="$timeout_seconds" "build/$test.result" > "$copy/make.log" 2>&1 || true
     case "$(cut -d' ' -f1 "$copy/build/$test.result" 2> /dev/null || echo BUILD)" in
       PASS) verdict="survived" ;;
       FAIL) verdict="killed" ;;
@@ -50,11 +61,12 @@ run_one() {
   if [ "$verdict" = "survived" ] && [ "$waiver" != "-" ] && [ -n "$waiver" ]; then
     verdict="waived"
   fi
-  printf '%s\t%s\t%s\t%s\n' "$id" "$verdict" "$test" "$file:$line" | tee -a "$results"
+  printf '%s\t%s\t%s\t%s\n' "$id" "$verdict" "$test" "$file:${target:-$line}" | tee -a "$results"
 }
 
-# Mutants run side by side, each in its own copy.
+# Mutants run side by side, each in its own copy, and share the compiler cache of the tree.
 jobs="${MUTANT_JOBS:-$(nproc)}"
+build_jobs="${MUTANT_BUILD_JOBS:-2}"
 selected=0
 while IFS=$'\t' read -r id unit file line class operator old new test waiver; do
   case "$id" in
