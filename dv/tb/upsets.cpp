@@ -41,6 +41,10 @@ void UpsetInjector::find_targets() {
   registers_.clear();
   srams_.clear();
   flop_rams_.clear();
+  reset_chains_.clear();
+  stop_storm();
+  storm_checks_.clear();
+  storm_updates_.clear();
 
   std::vector<vpiHandle> scopes;
   if (vpiHandle tops = vpi_iterate(vpiModule, nullptr))
@@ -54,7 +58,7 @@ void UpsetInjector::find_targets() {
     if (vpiHandle variables = vpi_iterate(vpiReg, scope)) {
       while (vpiHandle variable = vpi_scan(variables)) {
         std::string name = text(vpi_get_str(vpiName, variable));
-        if (name != "copy_r" && name != "memory") {
+        if (name != "copy_r" && name != "run_r" && name != "chain_r" && name != "memory") {
           vpi_release_handle(variable);
           continue;
         }
@@ -70,8 +74,10 @@ void UpsetInjector::find_targets() {
           array.width = vpi_get(vpiSize, word);
           vpi_release_handle(word);
         }
-        if (name == "copy_r")
+        if (name == "copy_r" || name == "run_r")
           registers_.push_back(array);
+        else if (name == "chain_r")
+          reset_chains_.push_back(array);
         else if (module.find("fv_ram_flop") != std::string::npos)
           flop_rams_.push_back(array);
         else
@@ -126,6 +132,7 @@ void UpsetInjector::list(FILE* out) const {
   show("triplicated registers", registers_);
   show("SRAM models", srams_);
   show("flop RAMs", flop_rams_);
+  show("reset chains", reset_chains_);
 }
 
 // ACCESS
@@ -179,7 +186,11 @@ void UpsetInjector::start(const std::vector<UpsetKind>& kinds, uint64_t interval
 
 void UpsetInjector::cycle() {
   ++cycle_;
-  if (check_due_) check_copies();
+  if (check_due_) {
+    check_due_ = false;
+    check_copies(*checked_, flipped_copy_);
+  }
+  storm_cycle();
   if (kinds_.empty() || cycle_ < due_) return;
 
   inject(kinds_[next_kind_]);
@@ -225,28 +236,93 @@ void UpsetInjector::inject(UpsetKind kind) {
 
 // The flipped copy is outvoted at the next clock edge and every copy takes the voted value, so
 // one edge after the flip the three copies must agree again.
-void UpsetInjector::check_copies() {
-  check_due_ = false;
-  const Array& array = *checked_;
-  std::vector<std::vector<s_vpi_vecval>> copies;
-  for (int copy = 0; copy < array.words; ++copy) copies.push_back(read(array, array.first + copy));
+void UpsetInjector::check_copies(const Array& array, int flipped_copy) {
   ++figures_.copies_checked;
-
-  bool agree = true;
-  for (size_t copy = 1; copy < copies.size(); ++copy)
-    for (size_t part = 0; part < copies[0].size(); ++part)
-      agree &= copies[copy][part].aval == copies[0][part].aval;
-  if (agree) return;
+  if (copies_agree(array)) return;
 
   ++figures_.copies_disagree;
   std::string values;
-  for (const auto& copy : copies) {
+  for (int copy = 0; copy < array.words; ++copy) {
     char word[16];
-    std::snprintf(word, sizeof word, " 0x%08X", copy[0].aval);
+    std::snprintf(word, sizeof word, " 0x%08X", read(array, array.first + copy)[0].aval);
     values += word;
   }
   error_("upset: copies of " + array.name + " disagree one cycle after copy " +
-         std::to_string(flipped_copy_) + " was flipped, low words" + values);
+         std::to_string(flipped_copy) + " was flipped, low words" + values);
+}
+
+bool UpsetInjector::copies_agree(const Array& array) const {
+  std::vector<s_vpi_vecval> first = read(array, array.first);
+  for (int copy = 1; copy < array.words; ++copy) {
+    std::vector<s_vpi_vecval> other = read(array, array.first + copy);
+    for (size_t part = 0; part < first.size(); ++part)
+      if (other[part].aval != first[part].aval) return false;
+  }
+  return true;
+}
+
+// DIRECTED FLIPS
+
+std::vector<const UpsetInjector::Array*> UpsetInjector::matching(
+    UpsetKind kind, const std::vector<std::string>& name_parts) {
+  std::vector<const Array*> found;
+  std::vector<Array>* list = arrays(kind);
+  if (!list) return found;
+  for (const Array& array : *list)
+    for (const std::string& part : name_parts)
+      if (array.name.find(part) != std::string::npos) {
+        found.push_back(&array);
+        break;
+      }
+  return found;
+}
+
+uint64_t UpsetInjector::word(const Array& array, int index) const {
+  std::vector<s_vpi_vecval> parts = read(array, index);
+  uint64_t value = parts[0].aval;
+  if (parts.size() > 1) value |= static_cast<uint64_t>(parts[1].aval) << 32;
+  if (array.width < 64) value &= (uint64_t{1} << array.width) - 1;
+  return value;
+}
+
+std::vector<uint64_t> UpsetInjector::snapshot(const Array& array) const {
+  std::vector<uint64_t> words(array.words);
+  for (int index = 0; index < array.words; ++index) words[index] = word(array, array.first + index);
+  return words;
+}
+
+void UpsetInjector::start_storm(const std::vector<const Array*>& registers) {
+  storm_ = registers;
+  storm_checks_.clear();
+  if (storm_.empty()) error_("upset: no register for a storm");
+}
+
+// The design asserts that a flipped copy is repaired in the next cycle and that its copies then
+// agree, so a register is flipped in every third cycle only. The phase of the crossing in which
+// the flip lands alternates.
+void UpsetInjector::storm_cycle() {
+  for (const StormCheck& check : storm_checks_) {
+    check_copies(*check.array, check.copy);
+    std::vector<s_vpi_vecval> now = read(*check.array, check.array->first);
+    for (size_t part = 0; part < now.size(); ++part)
+      if (now[part].aval != check.value[part].aval) {
+        ++figures_.storm_updates;
+        ++storm_updates_[check.array];
+        break;
+      }
+  }
+  storm_checks_.clear();
+  if (storm_.empty() || storm_cycle_++ % 3 != 0) return;
+
+  for (const Array* array : storm_) {
+    int copy = static_cast<int>(storm_step_ % array->words);
+    int bit = static_cast<int>(storm_step_ / array->words % array->width);
+    int other = array->first + (copy + 1) % array->words;
+    storm_checks_.push_back({array, array->first + copy, read(*array, other)});
+    flip(*array, array->first + copy, bit);
+    ++figures_.storm_flips;
+  }
+  ++storm_step_;
 }
 
 }  // namespace tb
