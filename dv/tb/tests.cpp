@@ -1,4 +1,5 @@
 #include "tests.h"
+#include "tests_errors.h"
 
 #include <algorithm>
 #include <cinttypes>
@@ -776,6 +777,13 @@ const std::vector<TestCase>& test_cases() {
   static const std::vector<TestCase> cases = {
       {"upsets", 210, 1200000, false, upsets},
       {"upsets_flop_ram", 211, 800000, false, upsets_flop_ram},
+      {"hit_double_error", 213, 600000, false, hit_double_error},
+      {"reset_chain_upset", 214, 1500000, false, reset_chain_upset},
+      {"index_error_lookup", 215, 600000, false, index_error_lookup},
+      {"index_error_retire", 216, 1000000, false, index_error_retire},
+      {"tmr_at_use_datapath", 217, 1000000, false, tmr_at_use_datapath},
+      {"tmr_at_use_control", 218, 1500000, false, tmr_at_use_control},
+      {"run_flag_upset", 219, 1500000, false, run_flag_upset},
       {"target", 107, 4000000, false, target},
       {"smoke", 101, 4000000, false, smoke},
       {"random_1pct", 102, 4000000, false, random_1pct},
