@@ -783,6 +783,7 @@ const std::vector<TestCase>& test_cases() {
       {"index_error_retire", 216, 1000000, false, index_error_retire},
       {"tmr_at_use_datapath", 217, 1000000, false, tmr_at_use_datapath},
       {"tmr_at_use_control", 218, 1500000, false, tmr_at_use_control},
+      {"tmr_at_use_overflow", 220, 4000000, false, tmr_at_use_overflow},
       {"run_flag_upset", 219, 1500000, false, run_flag_upset},
       {"target", 107, 4000000, false, target},
       {"smoke", 101, 4000000, false, smoke},

@@ -630,6 +630,18 @@ void tmr_at_use_datapath(Bench& bench) {
     bench.run(20);
   }
 
+  // Late-loss tables and the late side of a collector. 40 hits of one crossing in quadrant 2 are
+  // more than the 2 (L + 1) = 18 that can be on time, so the rest are late and the frame of
+  // their crossing must carry the late flag for quadrant 2.
+  auto late_side = registers(bench, {".u_matcher.g_quadrant[2].u_late_table.",
+                                     ".g_quadrant[2].u_collector."});
+  int64_t pulse = static_cast<int64_t>(bench.crossing()) + 10;
+  for (int index = 0; index < 40; ++index) bench.front_end.add_hit(pulse, pixel_of(2, index));
+  bench.commands.schedule(pulse + setup.latency, command::kL1a);
+  bench.run_until(pulse - 1);
+  storm(bench, "late-loss table, collector", late_side, {".u_late_table.", ".u_collector."},
+        [&] { bench.run_until(pulse + setup.latency + 20); });
+
   // retirement, drop tables and read stages of every ring under traffic
   auto rings = registers(bench, {".u_ring."});
   bench.commands.set_l1a_rate(kOneMegahertz, bench.crossing() + 1);
@@ -647,6 +659,13 @@ void tmr_at_use_datapath(Bench& bench) {
 
   require_one_frame_per_l1a(bench, log);
   require_status(bench, log, {}, kTrafficStatus);
+  const int late_flag = fv::kStatusLate | fv::status_quadrant_bit(2);
+  const FrameLog::Entry* pulse_frame = log.find(pulse);
+  if (!pulse_frame)
+    bench.error("no frame for the trigger of the 40-hit pulse");
+  else if ((pulse_frame->seen.status & late_flag) != late_flag)
+    bench.error("frame of the 40-hit pulse: expected the late flag with quadrant 2, seen status " +
+                hex(pulse_frame->seen.status));
   require_zero(bench, counters, {0, 1, 2, 3, 4, 5, 6, 7, 19, 24, 25});
   require_status_register(bench, status, false, 1);
 }
@@ -739,6 +758,51 @@ void tmr_at_use_control(Bench& bench) {
 
   require_status(bench, log, {}, kTrafficStatus);
   require_zero(bench, counters, {0, 1, 2, 3, 4, 5, 6, 7, 19, 24, 25});
+  require_status_register(bench, status, false, 1);
+}
+
+// The overflow record and the trigger FIFO pointers while 40 L1As overrun the FIFO at 320 Mb/s
+// and two EC0s come while a record waits, as in the overflow test without flips.
+void tmr_at_use_overflow(Bench& bench) {
+  ChipSetup setup;
+  setup.latency = 32;
+  setup.before = 7;
+  setup.after = 7;
+  setup.link_rate = 0;
+  begin(bench, setup);
+  bench.checker.allow_ec0_overflow = true;
+  bench.front_end.set_occupancy(0.005);
+
+  auto overflow_side = registers(bench, {".u_matcher.u_fifo.", ".u_builder.u_framer.",
+                                         ".u_builder.u_reader."});
+  storm(bench, "overflow record, FIFO pointers, framer", overflow_side,
+        {".u_record.", ".u_fifo.u_pointers.", ".u_framer."}, [&] {
+          int64_t base = static_cast<int64_t>(bench.crossing()) + 50;
+          for (int index = 0; index < 40; ++index)
+            bench.commands.schedule(base + 2 * index, command::kL1a);
+          bench.commands.schedule(base + 80, command::kEc0);
+          bench.commands.schedule(base + 82, command::kL1a);
+          bench.commands.schedule(base + 84, command::kL1a);
+          bench.commands.schedule(base + 86, command::kEc0);
+          bench.commands.schedule(base + 88, command::kL1a);
+          bench.commands.schedule(base + 90, command::kL1a);
+          bench.run_until(base + 100);
+          bench.drain(20000);
+        });
+
+  bench.finish();
+  std::vector<uint16_t> counters = bench.read(fv::reg::kCounter, fv::kCounterCount);
+  uint16_t status = bench.read(fv::reg::kStatus, 1)[0];
+  print_counters(counters, status);
+
+  const Tally& tally = bench.checker.tally();
+  if (tally.frames != bench.commands.l1as())
+    bench.error("expected one frame per L1A, " + std::to_string(bench.commands.l1as()) +
+                " L1As, seen " + std::to_string(tally.frames) + " frames");
+  if (tally.overflow_frames < 5)
+    bench.error("expected overflow frames after 44 L1As at 320 Mb/s, seen " +
+                std::to_string(tally.overflow_frames));
+  require_zero(bench, counters, {0, 1, 2, 3, 4, 5, 6, 7, 25});
   require_status_register(bench, status, false, 1);
 }
 
