@@ -483,7 +483,7 @@ void reset_chain_upset(Bench& bench) {
 
 // Every index entry of quadrant 2 written from a few crossings before the middle window until
 // its search could need it gets a double error, so whichever entries the lookup takes are
-// uncorrectable.
+// uncorrectable. The same entries of quadrant 0 get a single error each.
 void index_error_lookup(Bench& bench) {
   ChipSetup setup;
   setup.latency = 100;
@@ -492,10 +492,12 @@ void index_error_lookup(Bench& bench) {
   bench.checker.allow_dropped = false;
   bench.checker.allow_late = false;
   FrameLog log(bench);
-  std::vector<const Array*> index =
-      bench.upsets.matching(UpsetKind::kSram, {".g_quadrant[2].u_collector."});
-  bench.check(index.size() == 1, "expected one index RAM in quadrant 2, seen " +
+  std::vector<const Array*> index = bench.upsets.matching(
+      UpsetKind::kSram, {".g_quadrant[2].u_collector.", ".g_quadrant[0].u_collector."});
+  bench.check(index.size() == 2, "expected index RAMs in quadrants 0 and 2, seen " +
                                      std::to_string(index.size()));
+  if (index.size() != 2) return;
+  if (index[0]->name.find(".g_quadrant[2].") == std::string::npos) std::swap(index[0], index[1]);
 
   const int64_t first = static_cast<int64_t>(bench.crossing()) + 30;
   const std::vector<int64_t> triggers = {first, first + 60, first + 120};
@@ -510,16 +512,19 @@ void index_error_lookup(Bench& bench) {
   bench.run_until(target - setup.before - 4);
   Snapshot before = take(bench, index);
   bench.run_until(target + setup.after + fv::kReadoutDelay + setup.late_bound + 4);
-  std::vector<StoredWord> entries = changed(bench, index, before);
-  std::vector<int> bits = entries.empty() ? std::vector<int>{} : live_bits(entries, 16);
-  bench.check(entries.size() >= 16 && bits.size() >= 2,
-              "expected at least 16 index entries written with two bits varying, seen " +
-                  std::to_string(entries.size()) + " and " + std::to_string(bits.size()));
-  if (bits.size() >= 2) {
-    std::printf("  %zu index entries of quadrant 2 from %d to %d, flipped bits %d and %d\n",
-                entries.size(), entries.front().index, entries.back().index, bits.front(),
-                bits.back());
-    for (const StoredWord& entry : entries) flip_word(bench, entry, {bits.front(), bits.back()});
+  for (size_t which = 0; which < index.size(); ++which) {
+    std::vector<StoredWord> entries = changed(bench, {index[which]}, {before[which]});
+    std::vector<int> bits = entries.empty() ? std::vector<int>{} : live_bits(entries, 16);
+    bench.check(entries.size() >= 16 && bits.size() >= 2,
+                "expected at least 16 index entries written with two bits varying, seen " +
+                    std::to_string(entries.size()) + " and " + std::to_string(bits.size()));
+    if (bits.size() < 2) continue;
+    std::vector<int> flipped = {bits.front()};
+    if (which == 0) flipped.push_back(bits.back());
+    std::printf("  %zu entries of %s from %d to %d, %zu bits flipped in each\n", entries.size(),
+                index[which]->name.c_str(), entries.front().index, entries.back().index,
+                flipped.size());
+    for (const StoredWord& entry : entries) flip_word(bench, entry, flipped);
   }
 
   bench.run_until(triggers.back() + setup.latency + 30);
@@ -534,8 +539,9 @@ void index_error_lookup(Bench& bench) {
   if (const FrameLog::Entry* entry = log.find(target)) require_hits(bench, *entry, {}, 2);
   for (int64_t trigger : {triggers[0], triggers[2]})
     if (const FrameLog::Entry* entry = log.find(trigger)) require_hits(bench, *entry, {});
+  require_counter(bench, counters, 2, 1, 0xFFFF);
   require_counter(bench, counters, 3, 1, 0xFFFF);
-  require_zero(bench, counters, {0, 1, 2, 4, 5, 6, 7, 11, 12, 13, 14, 15, 16, 24, 25});
+  require_zero(bench, counters, {0, 1, 4, 5, 6, 7, 11, 12, 13, 14, 15, 16, 24, 25});
   require_status_register(bench, status, true, 0);
 }
 
