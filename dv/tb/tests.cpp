@@ -772,6 +772,16 @@ void upsets_long(Bench& bench) {
 
 }  // namespace
 
+// CORNER CASES, in tests_corners.cpp
+void late_first_crossing(Bench& bench);
+void burst_past_close(Bench& bench);
+void overload(Bench& bench);
+void calibration_limit(Bench& bench);
+void l1a_burst_20(Bench& bench);
+void burst_absorbed(Bench& bench);
+void burst_absorbed_long(Bench& bench);
+void link_reset_corners(Bench& bench);
+
 const std::vector<TestCase>& test_cases() {
   static const std::vector<TestCase> cases = {
       {"upsets", 210, 1200000, false, upsets},
@@ -797,6 +807,14 @@ const std::vector<TestCase>& test_cases() {
       {"latency_change", 207, 3000000, false, latency_change},
       {"ring_overflow", 208, 4000000, false, ring_overflow},
       {"command_errors", 209, 2000000, false, command_errors},
+      {"late_first_crossing", 301, 2000000, false, late_first_crossing},
+      {"burst_past_close", 302, 2000000, false, burst_past_close},
+      {"overload", 303, 4000000, false, overload},
+      {"calibration_limit", 304, 2000000, false, calibration_limit},
+      {"l1a_burst_20", 305, 2000000, false, l1a_burst_20},
+      {"burst_absorbed", 306, 4000000, false, burst_absorbed},
+      {"link_reset_corners", 307, 3000000, false, link_reset_corners},
+      {"burst_absorbed_long", 308, 8000000, true, burst_absorbed_long},
       {"upsets_long", 212, 7000000, true, upsets_long},
   };
   return cases;
