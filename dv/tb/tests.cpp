@@ -814,7 +814,7 @@ const std::vector<TestCase>& test_cases() {
       {"l1a_burst_20", 305, 2000000, false, l1a_burst_20},
       {"burst_absorbed", 306, 4000000, false, burst_absorbed},
       {"link_reset_corners", 307, 3000000, false, link_reset_corners},
-      {"burst_absorbed_long", 308, 8000000, true, burst_absorbed_long},
+      {"burst_absorbed_long", 308, 12000000, true, burst_absorbed_long},
       {"upsets_long", 212, 7000000, true, upsets_long},
   };
   return cases;

@@ -423,11 +423,12 @@ void l1a_burst_20(Bench& bench) {
 
 // The largest burst of back-to-back L1As that the target traffic absorbs without loss. Every
 // burst size runs a number of times, and the Poisson L1As pause during the burst itself. A burst
-// is lost when any frame accepted in its segment carries the overflow, dropped, late or expired
-// flag, and the figure is the largest size for which that and every smaller size lost nothing.
+// loses data when a frame accepted in its segment is an overflow frame, or misses hits and
+// carries the dropped or expired flag. Late hits are left out because they come from the hit
+// rate of a quadrant and not from triggers, and so are flags that over-cover a complete frame.
+// The figure is the largest size for which that and every smaller size lost nothing.
 void burst_sweep(Bench& bench, int trials, int smallest, int largest, bool stop_after_loss) {
-  constexpr int kLossStatus =
-      fv::kStatusOverflow | fv::kStatusDropped | fv::kStatusLate | fv::kStatusExpired;
+  constexpr int kLossStatus = fv::kStatusDropped | fv::kStatusExpired;
   ChipSetup setup;
   const int retention = setup.latency + setup.before + setup.after + setup.late_bound +
                          fv::kReadoutDelay + 2;
@@ -445,7 +446,15 @@ void burst_sweep(Bench& bench, int trials, int smallest, int largest, bool stop_
   };
   std::vector<Segment> segments;
   bench.checker.observer = [&](const LinkFrame& link, const fv::ExpectedFrame& expected) {
-    if (!(link.frame.status & kLossStatus)) return;
+    int status = link.frame.status;
+    bool lost = status & fv::kStatusOverflow;
+    if (status & kLossStatus) {
+      for (int quadrant = 0; quadrant < fv::kQuadrants; ++quadrant)
+        for (const fv::Hit& hit : expected.frame.hits[quadrant])
+          lost |= std::find(link.frame.hits[quadrant].begin(), link.frame.hits[quadrant].end(),
+                            hit) == link.frame.hits[quadrant].end();
+    }
+    if (!lost) return;
     for (Segment& segment : segments)
       if (expected.accept_crossing >= segment.start && expected.accept_crossing < segment.end)
         segment.lost = true;
@@ -471,6 +480,9 @@ void burst_sweep(Bench& bench, int trials, int smallest, int largest, bool stop_
         if (bench.model.expected().size() <= 1 || settle < retention) --settle;
       }
       segments.back().end = static_cast<int64_t>(bench.crossing()) + 1;
+      if (bench.checker.verbose)
+        std::printf("  burst of %d from crossing %" PRId64 " to %" PRId64 "\n", burst, start,
+                    segments.back().end);
     }
 
     // The frames of a size have all left once the next size has run.
@@ -507,7 +519,7 @@ void burst_sweep(Bench& bench, int trials, int smallest, int largest, bool stop_
 
 void burst_absorbed(Bench& bench) { burst_sweep(bench, 4, 6, 24, true); }
 
-void burst_absorbed_long(Bench& bench) { burst_sweep(bench, 16, 6, 16, false); }
+void burst_absorbed_long(Bench& bench) { burst_sweep(bench, 32, 6, 14, false); }
 
 // LINK RESET AT A FRAME BOUNDARY AND DURING A SYNC BURST
 
