@@ -4,8 +4,12 @@ module fv_overflow_record
   import fv_matcher_pkg::*;
 (
     input  logic                            i_clk,
+    // The voted reset only qualifies the assertions, so synthesis leaves it unread.
+    // verilator lint_off UNUSEDSIGNAL
     input  logic                            i_rst_n,
+    // verilator lint_on UNUSEDSIGNAL
     input  logic           [TMR_COPIES-1:0] i_rst_tmr_n,
+    input  logic                            i_run,
     input  logic                            i_trigger_valid,
     input  logic           [           1:0] i_trigger_type,
     input  logic           [    L1ID_W-1:0] i_l1id,
@@ -37,13 +41,13 @@ module fv_overflow_record
       .o_mismatch(o_mismatch)
   );
 
-  assign trigger = i_rst_n && i_trigger_valid;
-  assign ec0 = i_rst_n && i_ec0;
+  assign trigger = i_run && i_trigger_valid;
+  assign ec0 = i_run && i_ec0;
 
   // A waiting record is placed before any later trigger takes an entry, so a trigger in the
   // placing cycle joins the record to keep L1ID order.
   assign o_waiting = record_r.valid;
-  assign o_place = i_rst_n && record_r.valid && i_entry_free;
+  assign o_place = i_run && record_r.valid && i_entry_free;
   assign o_absorb = trigger && (record_r.valid || !i_entry_free);
 
   // JOIN THIS CYCLE'S TRIGGER

@@ -6,10 +6,11 @@ module fv_quadrant_engine
     input  logic                                 i_clk,
     input  logic                                 i_rst_n,
     input  logic            [    TMR_COPIES-1:0] i_rst_tmr_n,
+    input  logic                                 i_run,
     input  timebase_t                            i_timebase,
     // trigger FIFO
     input  logic            [ TRIGGER_PTR_W-1:0] i_fifo_write_pointer,
-    output logic            [TRIGGER_SLOT_W-1:0] o_fifo_slot,
+    output logic            [ TRIGGER_PTR_W-1:0] o_fifo_pointer,
     input  trigger_word_t                        i_fifo_word,
     // index lookups
     output logic                                 o_lookup_request,
@@ -171,7 +172,7 @@ module fv_quadrant_engine
   logic unused_corrected;
   assign unused_corrected = fifo_corrected;
 
-  assign o_fifo_slot = control_r.pointer[TRIGGER_SLOT_W-1:0];
+  assign o_fifo_pointer   = control_r.pointer;
 
   // Slots never written hold unknown values after power-up, so a free slot reads as zero.
   logic live;
@@ -286,7 +287,11 @@ module fv_quadrant_engine
   logic                           abort;
   logic                           accept;
   logic                           load;
+  logic          [RING_PTR_W-1:0] read_next;
   logic          [RING_PTR_W-1:0] read_after;
+  logic                           reading;
+  logic                           load_accepted;
+  logic                           load_waiting;
   logic                           credit;
   logic                           pop;
   logic                           lookup_failed;
@@ -294,10 +299,18 @@ module fv_quadrant_engine
   logic                           hold_aged;
 
   assign accept = search_r.read_valid && i_read_ready;
-  assign read_after = search_r.read + RING_PTR_W'(accept);
   assign credit = credits_r != '0;
   assign abort = entry_r.error || expired_now;
-  assign pop = i_rst_n && i_event_pop;
+
+  // The ring's ready comes from its write pointer late in the cycle. Every term it reaches is
+  // formed for both outcomes, and the ready only picks one.
+  assign read_next = search_r.read + RING_PTR_W'(1);
+  assign read_after = accept ? read_next : search_r.read;
+  assign reading = (control_r.state == ENGINE_READ) && !abort && credit;
+  assign load_accepted = reading && (read_next != search_r.last);
+  assign load_waiting = reading && !search_r.read_valid && (search_r.read != search_r.last);
+
+  assign pop = i_run && i_event_pop;
   assign lookup_failed = result_r.index_error || result_r.expired;
   assign hold_aged = hold_r.valid && (tag_age(i_timebase.tag, hold_r.tag) > EXPIRY);
 
@@ -408,8 +421,7 @@ module fv_quadrant_engine
       // A read on the port already holds a credit and stays until accepted. An entry that
       // expires or turns uncorrectable stops the search once the reads in flight are back.
       ENGINE_READ: begin
-        load = !abort && (read_after != search_r.last) && (!search_r.read_valid || accept)
-            && credit;
+        load = accept ? load_accepted : load_waiting;
         search_nxt.read = read_after;
         search_nxt.read_valid = (search_r.read_valid && !accept) || load;
         if (entry_r.error) begin
@@ -439,25 +451,15 @@ module fv_quadrant_engine
   end
 
   // ENGINE POINTER
-  // The builder frees an entry only after taking this engine's end marker for it. An overflow
-  // record needs no marker, but the engine skips it two cycles after reaching it, before the
-  // builder can have taken the marker of the entry ahead, so the engine never falls behind.
+  // The FIFO keeps an entry until this pointer has passed it, which covers the overflow records
+  // that the engine skips without a marker.
   assign pointer_nxt = control_r.pointer + TRIGGER_PTR_W'(advance);
   assign control_nxt = '{state: state_nxt, pointer: pointer_nxt};
 
   // CREDITS
   // One credit is taken per read put on the port and given back when its word is discarded.
-  // The load is worked out for both outcomes of the ring's ready, which picks the count last,
-  // because the ready comes from the ring's write pointer late in the cycle.
-  logic                      reading;
-  logic                      load_accepted;
-  logic                      load_waiting;
   logic [EVENT_CREDIT_W-1:0] credits_kept;
   logic [EVENT_CREDIT_W-1:0] credits_taken;
-
-  assign reading = (control_r.state == ENGINE_READ) && !abort && credit;
-  assign load_accepted = reading && ((search_r.read + RING_PTR_W'(1)) != search_r.last);
-  assign load_waiting = reading && !search_r.read_valid && (search_r.read != search_r.last);
 
   assign credits_kept = credits_r - EVENT_CREDIT_W'(marker_write)
       + EVENT_CREDIT_W'(resolved && !kept) + EVENT_CREDIT_W'(pop);
@@ -494,7 +496,8 @@ module fv_quadrant_engine
 
   a_load_split :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      load == (accept ? load_accepted : load_waiting));
+      load == ((control_r.state == ENGINE_READ) && !abort && credit
+               && (read_after != search_r.last) && (!search_r.read_valid || accept)));
 
   a_credit_for_every_word :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (load || marker_write) |-> credit);

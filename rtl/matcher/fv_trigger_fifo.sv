@@ -3,36 +3,38 @@ module fv_trigger_fifo
   import fv_pkg::*;
   import fv_matcher_pkg::*;
 (
-    input  logic                                                   i_clk,
-    input  logic                                                   i_rst_n,
-    input  logic          [    TMR_COPIES-1:0]                     i_rst_tmr_n,
-    input  logic          [         TAG_W-1:0]                     i_tag,
-    input  logic          [      WINDOW_W-1:0]                     i_window_before,
-    input  logic          [      WINDOW_W-1:0]                     i_window_after,
-    input  logic          [  LATE_BOUND_W-1:0]                     i_search_late_bound,
-    input  logic                                                   i_trigger_valid,
-    input  trigger_t                                               i_trigger,
-    input  logic                                                   i_ec0,
+    input  logic                                                  i_clk,
+    input  logic                                                  i_rst_n,
+    input  logic          [    TMR_COPIES-1:0]                    i_rst_tmr_n,
+    input  logic                                                  i_run,
+    input  logic          [         TAG_W-1:0]                    i_tag,
+    input  logic          [      WINDOW_W-1:0]                    i_window_before,
+    input  logic          [      WINDOW_W-1:0]                    i_window_after,
+    input  logic          [  LATE_BOUND_W-1:0]                    i_search_late_bound,
+    input  logic                                                  i_trigger_valid,
+    input  trigger_t                                              i_trigger,
+    input  logic                                                  i_ec0,
     // engine reads
-    input  logic          [ENGINE_READERS-1:0][TRIGGER_SLOT_W-1:0] i_engine_slot,
-    output trigger_word_t [ENGINE_READERS-1:0]                     o_engine_word,
+    input  logic          [ENGINE_READERS-1:0][TRIGGER_PTR_W-1:0] i_engine_pointer,
+    output trigger_word_t [ENGINE_READERS-1:0]                    o_engine_word,
     // head read
-    input  logic                                                   i_head_pop,
-    output logic                                                   o_head_valid,
-    output logic          [TRIGGER_SLOT_W-1:0]                     o_head_slot,
-    output trigger_word_t                                          o_head_word,
+    input  logic                                                  i_head_pop,
+    input  logic                                                  i_pop_uncorrectable,
+    output logic                                                  o_head_valid,
+    output logic          [TRIGGER_SLOT_W-1:0]                    o_head_slot,
+    output trigger_word_t                                         o_head_word,
     // pointers
-    output logic          [ TRIGGER_PTR_W-1:0]                     o_write_pointer,
+    output logic          [ TRIGGER_PTR_W-1:0]                    o_write_pointer,
     // status
-    input  logic          [     QUADRANTS-1:0]                     i_ring_low,
-    output logic                                                   o_busy,
-    output logic                                                   o_entry_write,
-    output logic          [TRIGGER_SLOT_W-1:0]                     o_entry_slot,
-    output logic                                                   o_overflow_trigger,
-    output logic                                                   o_ec0_overflow,
-    output logic                                                   o_entry_corrected,
-    output logic                                                   o_entry_uncorrectable,
-    output logic                                                   o_mismatch
+    input  logic          [     QUADRANTS-1:0]                    i_ring_low,
+    output logic                                                  o_busy,
+    output logic                                                  o_entry_write,
+    output logic          [TRIGGER_SLOT_W-1:0]                    o_entry_slot,
+    output logic                                                  o_overflow_trigger,
+    output logic                                                  o_ec0_overflow,
+    output logic                                                  o_entry_corrected,
+    output logic          [               1:0]                    o_entry_uncorrectable,
+    output logic                                                  o_mismatch
 );
 
   localparam logic [TRIGGER_PTR_W-1:0] DEPTH = TRIGGER_PTR_W'(TRIGGER_DEPTH);
@@ -64,13 +66,28 @@ module fv_trigger_fifo
       .o_mismatch(mismatch[0])
   );
 
-  logic [TRIGGER_PTR_W-1:0] occupancy;
-  logic                     entry_free;
-  logic                     head_pop;
+  // FREE ENTRIES
+  // An entry stays taken until the builder and every engine have passed it. An engine skips an
+  // overflow record without a marker, so it may still sit on a record the builder has popped.
+  logic [ TRIGGER_PTR_W-1:0]                    unpopped;
+  logic [ENGINE_READERS-1:0][TRIGGER_PTR_W-1:0] engine_lag;
+  logic [ENGINE_READERS-1:0]                    engine_lapped;
+  logic [ENGINE_READERS-1:0]                    engine_busy;
+  logic                                         entry_free;
+  logic                                         head_pop;
 
-  assign occupancy  = pointers_r.write - pointers_r.builder;
-  assign entry_free = occupancy != DEPTH;
-  assign head_pop   = i_rst_n && i_head_pop;
+  assign unpopped = pointers_r.write - pointers_r.builder;
+
+  // A reader a whole depth behind sits on the slot the next entry goes to. The compare with the
+  // wrap bit flipped keeps the subtractions off the write path.
+  for (genvar i = 0; i < ENGINE_READERS; i++) begin : g_engine_lag
+    assign engine_lag[i] = pointers_r.write - i_engine_pointer[i];
+    assign engine_lapped[i] = i_engine_pointer[i] == (pointers_r.write ^ DEPTH);
+    assign engine_busy[i] = engine_lag[i] >= BUSY_LEVEL;
+  end
+
+  assign entry_free = (unpopped != DEPTH) && (engine_lapped == '0);
+  assign head_pop   = i_run && i_head_pop;
 
   // Slot holds an entry per the registered pointers.
   function automatic logic slot_occupied(input logic [TRIGGER_PTR_W-1:0] write,
@@ -94,6 +111,7 @@ module fv_trigger_fifo
       .i_clk          (i_clk),
       .i_rst_n        (i_rst_n),
       .i_rst_tmr_n    (i_rst_tmr_n),
+      .i_run          (i_run),
       .i_trigger_valid(i_trigger_valid),
       .i_trigger_type (i_trigger.trigger_type),
       .i_l1id         (i_trigger.l1id),
@@ -126,7 +144,7 @@ module fv_trigger_fifo
     trigger_entry.late_bound    = i_search_late_bound;
   end
 
-  assign trigger_write = i_rst_n && i_trigger_valid && !record_absorb;
+  assign trigger_write = i_run && i_trigger_valid && !record_absorb;
   assign entry_write = trigger_write || record_place;
   assign new_entry = record_place ? record_entry : trigger_entry;
 
@@ -145,12 +163,11 @@ module fv_trigger_fifo
   // SWEEP CHECK STAGE
   trigger_entry_t                      sweep_entry;
   trigger_entry_t                      sweep_fixed;
-  logic           [TRIGGER_CODE_W-1:0] sweep_code;
   logic                                sweep_corrected;
   logic                                sweep_uncorrectable;
   logic                                sweep_live;
   logic                                sweep_expire;
-  logic                                sweep_write;
+  logic                                sweep_repair;
   logic           [ TRIGGER_DEPTH-1:0] counted_r;
 
   fv_secded_dec #(
@@ -165,13 +182,13 @@ module fv_trigger_fifo
 
   // The entry must be live both when read and now, so a slot freed or refilled in between is
   // never written back with stale contents.
-  assign sweep_live = i_rst_n && sweep_occupied_r && slot_occupied(
+  assign sweep_live = i_run && sweep_occupied_r && slot_occupied(
       pointers_r.write, pointers_r.builder, sweep_slot_r
   );
   assign sweep_expire = (sweep_entry.kind == ENTRY_TRIGGER) && !sweep_entry.expired && (tag_age(
       i_tag, sweep_entry.tag
   ) >= TAG_W'(EXPIRY_AGE));
-  assign sweep_write = sweep_live && !sweep_uncorrectable && (sweep_corrected || sweep_expire);
+  assign sweep_repair = sweep_live && !sweep_uncorrectable && (sweep_corrected || sweep_expire);
 
   always_comb begin
     sweep_fixed = sweep_entry;
@@ -180,11 +197,25 @@ module fv_trigger_fifo
     end
   end
 
+  // SWEEP WRITE STAGE
+  // The repaired entry is registered before it is encoded, so the decoder and the encoder are
+  // never in one cycle. The slot is checked once more, and it cannot have been freed and filled
+  // again in between, because a freed slot stays free for at least a cycle.
+  trigger_entry_t                      repair_entry_r;
+  logic           [TRIGGER_SLOT_W-1:0] repair_slot_r;
+  logic                                repair_r;
+  logic           [TRIGGER_CODE_W-1:0] repair_code;
+  logic                                sweep_write;
+
   fv_secded_enc #(
       .DATA_W(TRIGGER_DATA_W)
   ) u_sweep_encode (
-      .i_data(sweep_fixed),
-      .o_code(sweep_code)
+      .i_data(repair_entry_r),
+      .o_code(repair_code)
+  );
+
+  assign sweep_write = i_run && repair_r && slot_occupied(
+      pointers_r.write, pointers_r.builder, repair_slot_r
   );
 
   // STORAGE
@@ -195,17 +226,17 @@ module fv_trigger_fifo
   trigger_word_t [           1:0]                     write_word;
 
   assign write_enable[SWEEP_WRITE] = sweep_write;
-  assign write_slot[SWEEP_WRITE]   = sweep_slot_r;
-  assign write_word[SWEEP_WRITE]   = '{data: sweep_fixed, code: sweep_code};
+  assign write_slot[SWEEP_WRITE]   = repair_slot_r;
+  assign write_word[SWEEP_WRITE]   = '{data: repair_entry_r, code: repair_code};
   assign write_enable[ENTRY_WRITE] = entry_write;
   assign write_slot[ENTRY_WRITE]   = pointers_r.write[TRIGGER_SLOT_W-1:0];
   assign write_word[ENTRY_WRITE]   = '{data: new_entry, code: new_code};
 
   for (genvar i = 0; i < ENGINE_READERS; i++) begin : g_engine_read
-    assign read_slot[i] = i_engine_slot[i];
+    assign read_slot[i] = i_engine_pointer[i][TRIGGER_SLOT_W-1:0];
     assign o_engine_word[i] = read_word[i];
   end
-  assign read_slot[HEAD_PORT]  = pointers_nxt.builder[TRIGGER_SLOT_W-1:0];
+  assign read_slot[HEAD_PORT]  = pointers_r.builder[TRIGGER_SLOT_W-1:0];
   assign read_slot[SWEEP_PORT] = pointers_r.sweep;
 
   fv_ram_flop #(
@@ -235,46 +266,64 @@ module fv_trigger_fifo
   end
 
   // HEAD
-  // The head word is read a cycle early at the next pointer and registered, so the array
-  // multiplexer stays off the path through the head decoder. Writes of this cycle to that slot
-  // are passed on as the array would store them, the entry write winning over the sweep.
-  trigger_word_t head_word_nxt;
-  trigger_word_t head_word_r;
+  // The head word is read at the registered builder pointer, so neither the pop nor the writes
+  // of the cycle reach the array multiplexer. Its valid bit is formed in the same cycle. A new
+  // entry therefore shows a cycle after its write, and a sweep write-back to the head slot a
+  // cycle late, which changes nothing because the head decodes the old word alike.
+  trigger_word_t                      head_word_r;
+  logic                               head_valid_r;
+  logic          [TRIGGER_SLOT_W-1:0] head_slot_r;
 
-  always_comb begin
-    head_word_nxt = read_word[HEAD_PORT];
-    for (int port = 0; port < 2; port++) begin
-      if (write_enable[port] && (write_slot[port] == read_slot[HEAD_PORT])) begin
-        head_word_nxt = write_word[port];
-      end
-    end
+  always_ff @(posedge i_clk) begin
+    head_word_r <= read_word[HEAD_PORT];
+    head_slot_r <= pointers_r.builder[TRIGGER_SLOT_W-1:0];
   end
 
   always_ff @(posedge i_clk) begin
-    head_word_r <= head_word_nxt;
+    if (!i_rst_n) begin
+      head_valid_r <= 1'b0;
+    end else begin
+      head_valid_r <= (unpopped != '0) && !head_pop;
+    end
   end
 
-  assign o_head_valid = i_rst_n && (pointers_r.write != pointers_r.builder) && !head_pop;
-  assign o_head_slot = pointers_r.builder[TRIGGER_SLOT_W-1:0];
+  assign o_head_valid = head_valid_r;
+  assign o_head_slot = head_slot_r;
   assign o_head_word = head_word_r;
   assign o_write_pointer = pointers_r.write;
 
   // SWEEP PIPELINE AND UNCORRECTABLE BOOKKEEPING
-  // An uncorrectable entry is counted on its first visit only. Writing the slot again clears
-  // the flag.
+  // An uncorrectable entry is counted once per filling, by the first sweep visit or else when
+  // the builder pops it. Writing the slot again clears the flag.
+  logic [TRIGGER_SLOT_W-1:0] popped_slot;
+  logic                      sweep_count;
+  logic                      pop_count;
+
+  assign popped_slot = pointers_r.builder[TRIGGER_SLOT_W-1:0];
+  assign sweep_count = sweep_live && sweep_uncorrectable && !counted_r[sweep_slot_r];
+  assign pop_count = head_pop && i_pop_uncorrectable && !counted_r[popped_slot]
+      && !(sweep_count && (sweep_slot_r == popped_slot));
+
   always_ff @(posedge i_clk) begin
-    sweep_word_r <= read_word[SWEEP_PORT];
-    sweep_slot_r <= pointers_r.sweep;
+    sweep_word_r   <= read_word[SWEEP_PORT];
+    sweep_slot_r   <= pointers_r.sweep;
+    repair_entry_r <= sweep_fixed;
+    repair_slot_r  <= sweep_slot_r;
   end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       sweep_occupied_r <= 1'b0;
+      repair_r         <= 1'b0;
       counted_r        <= '0;
     end else begin
       sweep_occupied_r <= slot_occupied(pointers_r.write, pointers_r.builder, pointers_r.sweep);
+      repair_r         <= sweep_repair;
       if (sweep_live && sweep_uncorrectable) begin
         counted_r[sweep_slot_r] <= 1'b1;
+      end
+      if (pop_count) begin
+        counted_r[popped_slot] <= 1'b1;
       end
       if (entry_write) begin
         counted_r[pointers_r.write[TRIGGER_SLOT_W-1:0]] <= 1'b0;
@@ -283,7 +332,7 @@ module fv_trigger_fifo
   end
 
   assign o_entry_corrected = sweep_live && sweep_corrected;
-  assign o_entry_uncorrectable = sweep_live && sweep_uncorrectable && !counted_r[sweep_slot_r];
+  assign o_entry_uncorrectable = 2'(sweep_count) + 2'(pop_count);
 
   // BUSY
   logic busy_r;
@@ -292,7 +341,7 @@ module fv_trigger_fifo
     if (!i_rst_n) begin
       busy_r <= 1'b0;
     end else begin
-      busy_r <= (occupancy >= BUSY_LEVEL) || (i_ring_low != '0);
+      busy_r <= (unpopped >= BUSY_LEVEL) || (engine_busy != '0) || (i_ring_low != '0);
     end
   end
 
@@ -306,6 +355,18 @@ module fv_trigger_fifo
 
   // ASSERTIONS
 `ifndef SYNTHESIS
+  // Entries taken, by the builder or by an engine still behind it
+  logic [TRIGGER_PTR_W-1:0] occupancy;
+
+  always_comb begin
+    occupancy = unpopped;
+    for (int i = 0; i < ENGINE_READERS; i++) begin
+      if (engine_lag[i] > occupancy) begin
+        occupancy = engine_lag[i];
+      end
+    end
+  end
+
   a_occupancy_bounded :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) occupancy <= DEPTH);
 
@@ -313,11 +374,14 @@ module fv_trigger_fifo
   assert property (@(posedge i_clk) disable iff (!i_rst_n) entry_write |-> entry_free);
 
   a_pop_only_occupied :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) head_pop |-> (occupancy != '0));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) head_pop |-> (unpopped != '0));
+
+  a_free_matches_occupancy :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) entry_free == (occupancy != DEPTH));
 
   a_sweep_writes_live_slot :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) sweep_write |-> slot_occupied(
-      pointers_r.write, pointers_r.builder, sweep_slot_r
+      pointers_r.write, pointers_r.builder, repair_slot_r
   ));
 
   a_record_only_when_needed :
@@ -327,14 +391,15 @@ module fv_trigger_fifo
   a_busy_when_nearly_full :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (occupancy >= BUSY_LEVEL) |=> o_busy);
 
-  // Every engine reads at or after the head, up to the write pointer.
+  // Every engine reads a taken entry or waits at the write pointer, and no entry is written
+  // over while an engine is on it.
   for (genvar i = 0; i < ENGINE_READERS; i++) begin : g_engine_check
-    logic [TRIGGER_SLOT_W-1:0] engine_offset;
-    assign engine_offset = i_engine_slot[i] - pointers_nxt.builder[TRIGGER_SLOT_W-1:0];
+    a_engine_within_fifo :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) engine_lag[i] <= DEPTH);
 
-    a_engine_not_behind_head :
+    a_engine_slot_kept :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        TRIGGER_PTR_W'(engine_offset) <= (pointers_r.write - pointers_nxt.builder));
+        entry_write |-> (i_engine_pointer[i] != (pointers_r.write ^ DEPTH)));
   end
 
   a_trigger_known :

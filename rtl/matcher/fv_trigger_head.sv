@@ -5,6 +5,7 @@ module fv_trigger_head
 (
     input  logic                               i_clk,
     input  logic                               i_rst_n,
+    input  logic                               i_run,
     input  timebase_t                          i_timebase,
     input  logic                               i_valid,
     input  logic          [TRIGGER_SLOT_W-1:0] i_slot,
@@ -12,7 +13,8 @@ module fv_trigger_head
     output trigger_head_t                      o_head,
     input  logic                               i_head_pop,
     output logic                               o_pop,
-    output logic                               o_pop_expired
+    output logic                               o_pop_expired,
+    output logic                               o_pop_uncorrectable
 );
 
   trigger_entry_t entry;
@@ -64,16 +66,17 @@ module fv_trigger_head
 
   // Slots never written hold unknown values after power-up, so an empty head shows zeros.
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n || !i_valid) begin
+    if (!i_rst_n) begin
       head_r <= '0;
     end else begin
-      head_r <= head_nxt;
+      head_r <= (i_valid && !o_pop) ? head_nxt : '0;
     end
   end
 
   assign o_head = head_r;
-  assign o_pop = i_rst_n && i_head_pop && head_r.valid;
+  assign o_pop = i_run && i_head_pop && head_r.valid;
   assign o_pop_expired = o_pop && head_r.expired;
+  assign o_pop_uncorrectable = o_pop && head_r.entry_error;
 
   // ASSERTIONS
 `ifndef SYNTHESIS

@@ -6,6 +6,7 @@ module fv_trigger_matcher
     input  logic                                              i_clk,
     input  logic                                              i_rst_n,
     input  logic            [TMR_COPIES-1:0]                  i_rst_tmr_n,
+    input  logic            [TMR_COPIES-1:0]                  i_release_tmr_n,
     input  timebase_t                                         i_timebase,
     // Only the window settings and the search late bound are captured here.
     /* verilator lint_off UNUSEDSIGNAL */
@@ -45,26 +46,37 @@ module fv_trigger_matcher
     output count_steps_t                                      o_count_steps
 );
 
+  // OUT OF RESET
+  logic run;
+
+  fv_run_flag u_run_flag (
+      .i_clk          (i_clk),
+      .i_release_tmr_n(i_release_tmr_n),
+      .o_run          (run)
+  );
+
   // TRIGGER FIFO
-  logic          [ENGINE_READERS-1:0][TRIGGER_SLOT_W-1:0] engine_slot;
-  trigger_word_t [ENGINE_READERS-1:0]                     engine_word;
-  logic                                                   head_pop;
-  logic                                                   head_valid;
-  logic          [TRIGGER_SLOT_W-1:0]                     head_slot;
-  trigger_word_t                                          head_word;
-  logic          [ TRIGGER_PTR_W-1:0]                     fifo_write_pointer;
-  logic                                                   entry_write;
-  logic          [TRIGGER_SLOT_W-1:0]                     entry_slot;
-  logic                                                   overflow_trigger;
-  logic                                                   ec0_overflow;
-  logic                                                   entry_corrected;
-  logic                                                   entry_uncorrectable;
-  logic                                                   fifo_mismatch;
+  logic          [ENGINE_READERS-1:0][TRIGGER_PTR_W-1:0] engine_pointer;
+  trigger_word_t [ENGINE_READERS-1:0]                    engine_word;
+  logic                                                  head_pop;
+  logic                                                  head_pop_uncorrectable;
+  logic                                                  head_valid;
+  logic          [TRIGGER_SLOT_W-1:0]                    head_slot;
+  trigger_word_t                                         head_word;
+  logic          [ TRIGGER_PTR_W-1:0]                    fifo_write_pointer;
+  logic                                                  entry_write;
+  logic          [TRIGGER_SLOT_W-1:0]                    entry_slot;
+  logic                                                  overflow_trigger;
+  logic                                                  ec0_overflow;
+  logic                                                  entry_corrected;
+  logic          [               1:0]                    entry_uncorrectable;
+  logic                                                  fifo_mismatch;
 
   fv_trigger_fifo u_fifo (
       .i_clk                (i_clk),
       .i_rst_n              (i_rst_n),
       .i_rst_tmr_n          (i_rst_tmr_n),
+      .i_run                (run),
       .i_tag                (i_timebase.tag),
       .i_window_before      (i_config.window_before),
       .i_window_after       (i_config.window_after),
@@ -72,9 +84,10 @@ module fv_trigger_matcher
       .i_trigger_valid      (i_trigger_valid),
       .i_trigger            (i_trigger),
       .i_ec0                (i_ec0),
-      .i_engine_slot        (engine_slot),
+      .i_engine_pointer     (engine_pointer),
       .o_engine_word        (engine_word),
       .i_head_pop           (head_pop),
+      .i_pop_uncorrectable  (head_pop_uncorrectable),
       .o_head_valid         (head_valid),
       .o_head_slot          (head_slot),
       .o_head_word          (head_word),
@@ -94,16 +107,18 @@ module fv_trigger_matcher
   logic head_pop_expired;
 
   fv_trigger_head u_head (
-      .i_clk        (i_clk),
-      .i_rst_n      (i_rst_n),
-      .i_timebase   (i_timebase),
-      .i_valid      (head_valid),
-      .i_slot       (head_slot),
-      .i_word       (head_word),
-      .o_head       (o_head),
-      .i_head_pop   (i_head_pop),
-      .o_pop        (head_pop),
-      .o_pop_expired(head_pop_expired)
+      .i_clk              (i_clk),
+      .i_rst_n            (i_rst_n),
+      .i_run              (run),
+      .i_timebase         (i_timebase),
+      .i_valid            (head_valid),
+      .i_slot             (head_slot),
+      .i_word             (head_word),
+      .o_head             (o_head),
+      .i_head_pop         (i_head_pop),
+      .o_pop              (head_pop),
+      .o_pop_expired      (head_pop_expired),
+      .o_pop_uncorrectable(head_pop_uncorrectable)
   );
 
   // QUADRANTS
@@ -133,9 +148,10 @@ module fv_trigger_matcher
         .i_clk               (i_clk),
         .i_rst_n             (i_rst_n),
         .i_rst_tmr_n         (i_rst_tmr_n),
+        .i_run               (run),
         .i_timebase          (i_timebase),
         .i_fifo_write_pointer(fifo_write_pointer),
-        .o_fifo_slot         (engine_slot[q]),
+        .o_fifo_pointer      (engine_pointer[q]),
         .i_fifo_word         (engine_word[q]),
         .o_lookup_request    (o_lookup_request[q]),
         .o_lookup_tag        (o_lookup_tag[q]),
@@ -189,7 +205,7 @@ module fv_trigger_matcher
 
   always_comb begin
     count_steps_nxt = '0;
-    count_steps_nxt[COUNT_TRIGGERS] = COUNT_STEP_W'(i_rst_n && i_trigger_valid);
+    count_steps_nxt[COUNT_TRIGGERS] = COUNT_STEP_W'(run && i_trigger_valid);
     count_steps_nxt[COUNT_OVERFLOW_TRIGGERS] = COUNT_STEP_W'(overflow_trigger);
     count_steps_nxt[COUNT_EC0_OVERFLOW] = COUNT_STEP_W'(ec0_overflow);
     count_steps_nxt[COUNT_ENTRY_CORRECTED] = COUNT_STEP_W'(entry_corrected);

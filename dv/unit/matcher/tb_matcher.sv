@@ -23,6 +23,7 @@ module tb_matcher;
   // DUT
   logic                                              rst_n;
   logic            [TMR_COPIES-1:0]                  rst_tmr_n;
+  logic            [TMR_COPIES-1:0]                  release_tmr_n;
   timebase_t                                         timebase;
   config_t                                           config_bundle;
   logic                                              trigger_valid;
@@ -58,6 +59,7 @@ module tb_matcher;
       .i_clk            (clk),
       .i_rst_n          (rst_n),
       .i_rst_tmr_n      (rst_tmr_n),
+      .i_release_tmr_n  (release_tmr_n),
       .i_timebase       (timebase),
       .i_config         (config_bundle),
       .i_trigger_valid  (trigger_valid),
@@ -609,8 +611,8 @@ module tb_matcher;
     trigger_record t;
     entry_record e;
 
-    busy_expected = (occupancy >= BUSY_OCCUPANCY) || (ring_low != '0);
-    entry_free = occupancy < TRIGGER_DEPTH;
+    busy_expected = (taken_entries() >= BUSY_OCCUPANCY) || (ring_low != '0);
+    entry_free = taken_entries() < TRIGGER_DEPTH;
     take = trigger_valid;
     absorb = take && (record_valid || !entry_free);
     place = record_valid && entry_free;
@@ -1013,6 +1015,41 @@ module tb_matcher;
     assign engine_pointer[q] = u_dut.g_quadrant[q].u_engine.control_r.pointer;
   end
 
+  // An entry the builder has popped stays taken until every engine has passed it. Engines skip
+  // overflow records without a marker, so their pointers are read directly.
+  function automatic int taken_entries();
+    int taken;
+    taken = occupancy;
+    for (int q = 0; q < Q; q++) begin
+      int lag;
+      lag = modulo(slot_next - int'(engine_pointer[q]), 2 * TRIGGER_DEPTH);
+      if (lag > taken) begin
+        taken = lag;
+      end
+    end
+    return taken;
+  endfunction
+
+  // No entry may be written while an engine is still on the entry of the previous lap.
+  logic                 fifo_entry_write;
+  logic [POINTER_W-1:0] fifo_write_pointer;
+
+  assign fifo_entry_write   = u_dut.entry_write;
+  assign fifo_write_pointer = u_dut.fifo_write_pointer;
+
+  task automatic watch_reuse();
+    for (int q = 0; q < Q; q++) begin
+      if (fifo_entry_write
+          && (POINTER_W'(fifo_write_pointer - engine_pointer[q]) == POINTER_W'(TRIGGER_DEPTH))) begin
+        fail($sformatf(
+             "slot %0d written again while q%0d is still on it",
+             fifo_write_pointer % TRIGGER_DEPTH,
+             q
+             ));
+      end
+    end
+  endtask
+
   task automatic watch_searches();
     for (int q = 0; q < Q; q++) begin
       int key;
@@ -1068,6 +1105,11 @@ module tb_matcher;
     end
   endtask
 
+  // RESET RELEASE
+  // The chains release one cycle ahead of the reset they drive. The sequence changes hold_reset
+  // and copy_reset between edges only, so their value now is the reset of the next cycle.
+  assign release_tmr_n = hold_reset ? '0 : ~copy_reset;
+
   // CYCLE PROCESS
   // Runs at every edge on the values of the cycle that just ended and drives the next cycle.
   int next_cycle;
@@ -1116,6 +1158,7 @@ module tb_matcher;
         if (busy_known && (busy != busy_expected)) begin
           fail($sformatf("busy %0d, expected %0d", busy, busy_expected));
         end
+        watch_reuse();
         model_fifo();
         watch_searches();
         busy_known = 1'b1;
@@ -1865,12 +1908,71 @@ module tb_matcher;
     end_test();
   endtask
 
-  // Two flipped bits in the stored entry of a trigger, which every reader then reports.
-  task automatic double_upset(input trigger_record t);
+  // An uncorrectable entry is passed on at once, flagged, without waiting for its window. The
+  // window here closes some 50 cycles after acceptance. The head shows the error after its read
+  // and decode registers, so it must be closed within four cycles of the upset. The flipped bits
+  // lie in the L1ID and the BCID, so that the raw fields still give an open window.
+  task automatic test_uncorrectable_closes_at_once();
+    localparam int CLOSE_LIMIT = 4;
+    trigger_record t;
+    int window_close;
+    int upset_cycle;
+    int closed_cycle;
+    int pop_cycle;
+    begin_test("uncorrectable entry closed at once");
+    set_window(7, 7);
+    set_late_bound(15);
+    for (int q = 0; q < Q; q++) begin
+      pop_chance[q] = 100;
+    end
+    head_stall  = 1'b1;
+    head_chance = 100;
+    wait_crossing(40);
+    send_trigger(0);
+    t = last_trigger();
+    window_close = 2 * (t.tag + t.close_age()) + 1;
+    wait_cycles(6);
+    if (!head.valid || head.closed || head.entry_error) begin
+      fail("the trigger is not waiting open at the head");
+    end
+
+    double_upset(t, 50, 40);
+    upset_cycle  = cycle;
+    closed_cycle = -1;
+    while ((closed_cycle < 0) && (cycle <= upset_cycle + CLOSE_LIMIT)) begin
+      @(negedge clk);
+      if (head.valid && head.closed && head.entry_error) begin
+        closed_cycle = cycle;
+      end
+    end
+    if (closed_cycle < 0) begin
+      fail($sformatf("uncorrectable head not closed within %0d cycles of the upset", CLOSE_LIMIT));
+    end
+
+    // the frame goes out before the window would have closed
+    head_stall = 1'b0;
+    pop_cycle  = -1;
+    while ((pop_cycle < 0) && (cycle < window_close)) begin
+      @(negedge clk);
+      if (entries.size() == 0) begin
+        pop_cycle = cycle;
+      end
+    end
+    if (pop_cycle < 0) begin
+      fail("uncorrectable entry still at the head when its window closed");
+    end
+    expect_count[COUNT_ENTRY_UNCORRECTABLE] = 1;
+    end_test();
+  endtask
+
+  // Two flipped bits in the stored entry of a trigger, which every reader then reports. The
+  // default pair hits the BCID and the tag.
+  task automatic double_upset(input trigger_record t, input int first_bit = 40,
+                              input int second_bit = 30);
     int slot;
     slot = t.slot % TRIGGER_DEPTH;
-    u_dut.u_fifo.u_entries.memory[slot][TRIGGER_CODE_W+40] ^= 1'b1;
-    u_dut.u_fifo.u_entries.memory[slot][TRIGGER_CODE_W+30] ^= 1'b1;
+    u_dut.u_fifo.u_entries.memory[slot][TRIGGER_CODE_W+first_bit] ^= 1'b1;
+    u_dut.u_fifo.u_entries.memory[slot][TRIGGER_CODE_W+second_bit] ^= 1'b1;
     t.head_entry_error = 1'b1;
     for (int q = 0; q < Q; q++) begin
       t.mode[q]   = HITS_NONE;
@@ -1991,21 +2093,30 @@ module tb_matcher;
 
   // The trigger ahead of an overflow record keeps one engine busy while the builder frames
   // everything before it. Once that engine writes its marker the head consumer pops the trigger
-  // and the record as fast as it can, and a new trigger takes the record's slot. The engine must
-  // have skipped the record by then, or it would search the new trigger in the record's turn,
-  // which the marker order check and watch_searches report. Returns the cycles between the
-  // engine passing the record and the slot becoming free.
-  task automatic record_behind_busy_engine(input bit held_reads, output int margin);
+  // and the record as fast as it can, and new triggers refill the FIFO. The record's slot must not
+  // be written again before the busy engine has skipped the record, or the engine would search the
+  // new entry in the record's turn. The third way holds the engine on the record well past the
+  // record's pop, as an added pipeline stage would. Returns the cycles from the engine passing the
+  // record to the builder popping it, which is negative when the engine is the later one.
+  typedef enum int {
+    SLOW_POPS,
+    HELD_READS,
+    HELD_AT_RECORD
+  } slowdown_e;
+
+  task automatic record_behind_busy_engine(input slowdown_e slowdown, output int margin);
     localparam int BUSY = 1;
+    localparam int HOLD_CYCLES = 40;
     trigger_record ahead;
     int record_index;
     int reuse_index;
     bit at_record;
+    bit held;
     int skip_cycle;
     int pop_cycle;
-    bit reused;
+    int reuse_cycle;
 
-    margin = -1;
+    margin = 0;
 
     // fill the FIFO with narrow triggers, the last one wide and full of hits in one quadrant
     for (int q = 0; q < Q; q++) begin
@@ -2036,7 +2147,7 @@ module tb_matcher;
     begin
       @(negedge clk);
     end
-    if (held_reads) begin
+    if (slowdown == HELD_READS) begin
       ready_stall[BUSY] = 1'b1;
     end else begin
       pop_chance[BUSY] = 10;
@@ -2052,23 +2163,24 @@ module tb_matcher;
       fail($sformatf("record placed at %0d, the trigger ahead at %0d", record_index, ahead.slot));
     end
 
-    // refill every free place with a trigger until one has taken the record's slot
+    // refill every free place until an entry has taken the record's slot
     at_record = 1'b0;
+    held = 1'b0;
     skip_cycle = -1;
     pop_cycle = -1;
-    reused = 1'b0;
-    for (int waited = 0; !reused && (waited < 20000); waited++) begin
+    reuse_cycle = -1;
+    for (int waited = 0; (reuse_cycle < 0) && (waited < 20000); waited++) begin
       @(negedge clk);
       if ((occupancy < TRIGGER_DEPTH) && !record_valid && !send_request && !trigger_valid) begin
         send_request = 1'b1;
         send_age = 20;
         send_type = int'(TRIGGER_EXTERNAL);
       end
-      if (held_reads && ready_stall[BUSY] && (occupancy == TRIGGER_DEPTH)
+      if ((slowdown == HELD_READS) && ready_stall[BUSY] && (occupancy == TRIGGER_DEPTH)
           && (entries[0].trigger == ahead)) begin
         ready_stall[BUSY] = 1'b0;
       end
-      if (!held_reads && (engine_pointer[BUSY] != POINTER_W'(ahead.slot))) begin
+      if ((slowdown != HELD_READS) && (engine_pointer[BUSY] != POINTER_W'(ahead.slot))) begin
         pop_chance[BUSY] = 100;
       end
       if (engine_pointer[BUSY] == POINTER_W'(record_index)) begin
@@ -2076,22 +2188,36 @@ module tb_matcher;
       end else if (at_record && (skip_cycle < 0)) begin
         skip_cycle = cycle;
       end
+      if ((slowdown == HELD_AT_RECORD) && at_record && !held) begin
+        force u_dut.g_quadrant[1].u_engine.advance = 1'b0;
+        held = 1'b1;
+      end
+      if (held && (skip_cycle < 0) && (pop_cycle >= 0) && record_valid
+          && (cycle >= pop_cycle + HOLD_CYCLES)) begin
+        release u_dut.g_quadrant[1].u_engine.advance;
+      end
       if (head_pop && head.overflow && (int'(head.slot) == record_index % TRIGGER_DEPTH)) begin
         pop_cycle = cycle;
       end
-      foreach (triggers[i]) begin
-        reused |= triggers[i].placed && (triggers[i].slot == reuse_index);
+      if (slot_next > reuse_index) begin
+        reuse_cycle = cycle;
       end
     end
-    if (!reused) begin
-      fail("no trigger took the record's slot");
-    end else if (skip_cycle < 0) begin
-      fail("the busy engine had not skipped the record when its slot was written again");
-    end else begin
-      margin = pop_cycle + 1 - skip_cycle;
-      if (margin < 1) begin
-        fail($sformatf("record freed %0d cycles before the busy engine skipped it", 1 - margin));
-      end
+    if (held) begin
+      release u_dut.g_quadrant[1].u_engine.advance;
+    end
+
+    if (reuse_cycle < 0) begin
+      fail("no entry took the record's slot");
+    end else if ((skip_cycle < 0) || (reuse_cycle <= skip_cycle)) begin
+      fail("the record's slot was written again before the busy engine skipped it");
+    end
+    if (pop_cycle < 0) begin
+      fail("the record never left the head");
+    end
+    margin = pop_cycle - skip_cycle;
+    if ((slowdown == HELD_AT_RECORD) && (margin >= 0)) begin
+      fail("the busy engine was not held on the record past its pop");
     end
     wait_idle(20000);
   endtask
@@ -2099,13 +2225,16 @@ module tb_matcher;
   task automatic test_record_behind_busy_engine();
     int slow_pop_margin;
     int held_read_margin;
+    int held_engine_margin;
     begin_test("overflow record framed while an engine is busy");
     wait_crossing(40);
-    record_behind_busy_engine(1'b0, slow_pop_margin);
-    record_behind_busy_engine(1'b1, held_read_margin);
-    $display("record slot freed %0d cycles after the skip with slow event FIFO pops",
-             slow_pop_margin);
-    $display("record slot freed %0d cycles after the skip with held ring reads", held_read_margin);
+    record_behind_busy_engine(SLOW_POPS, slow_pop_margin);
+    record_behind_busy_engine(HELD_READS, held_read_margin);
+    record_behind_busy_engine(HELD_AT_RECORD, held_engine_margin);
+    $display("record popped %0d cycles after the skip with slow event FIFO pops", slow_pop_margin);
+    $display("record popped %0d cycles after the skip with held ring reads", held_read_margin);
+    $display("record popped %0d cycles after the skip with the engine held on it",
+             held_engine_margin);
     end_test();
   endtask
 
@@ -2164,6 +2293,9 @@ module tb_matcher;
     default_knobs();
     rst_n = 1'b0;
     rst_tmr_n = '0;
+    // The run flag has no reset. Its copies start low, as after a reset pin held low before the
+    // first edge, so the array write enables are known from that edge on.
+    u_dut.u_run_flag.run_r = '0;
     timebase = '0;
     trigger_valid = 1'b0;
     trigger = '0;
@@ -2228,6 +2360,8 @@ module tb_matcher;
     if ((only < 0) || (only == 23)) test_expire_during_search();
     test_count = 24;
     if ((only < 0) || (only == 24)) test_record_behind_busy_engine();
+    test_count = 25;
+    if ((only < 0) || (only == 25)) test_uncorrectable_closes_at_once();
     test_count = 19;
     if ((only < 0) || (only == 19)) test_random(101, 4000, 25, 1'b0);
     test_count = 20;
