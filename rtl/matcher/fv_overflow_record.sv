@@ -28,6 +28,7 @@ module fv_overflow_record
   overflow_record_t record_r;
   overflow_record_t record_nxt;
   overflow_record_t joined;
+  overflow_record_t placed;
   logic             trigger;
   logic             ec0;
 
@@ -84,14 +85,26 @@ module fv_overflow_record
   end
 
   // RECORD ENTRY
+  // Only a waiting record is placed, and a trigger of the placing cycle then always joins it. The
+  // entry is formed on that ground without the free-entry term, which keeps that term off the
+  // path through the entry encoder.
+  always_comb begin
+    placed = record_r;
+    if (trigger && !record_r.ec0_seen && (record_r.count != COUNT_MAX)) begin
+      placed.count = record_r.count + RECORD_COUNT_W'(1);
+    end else if (trigger && record_r.ec0_seen && (record_r.count_ec0 != COUNT_MAX)) begin
+      placed.count_ec0 = record_r.count_ec0 + RECORD_COUNT_W'(1);
+    end
+  end
+
   always_comb begin
     o_entry               = '0;
     o_entry.kind          = ENTRY_OVERFLOW;
-    o_entry.trigger_type  = joined.trigger_type;
-    o_entry.l1id          = joined.first;
-    o_entry.bcid          = joined.count;
-    o_entry.tag           = joined.count_ec0[TAG_W-1:0];
-    o_entry.window_before = {joined.count_ec0[RECORD_COUNT_W-1:TAG_W], joined.ec0_overflow};
+    o_entry.trigger_type  = placed.trigger_type;
+    o_entry.l1id          = placed.first;
+    o_entry.bcid          = placed.count;
+    o_entry.tag           = placed.count_ec0[TAG_W-1:0];
+    o_entry.window_before = {placed.count_ec0[RECORD_COUNT_W-1:TAG_W], placed.ec0_overflow};
   end
 
   // ASSERTIONS
@@ -102,6 +115,9 @@ module fv_overflow_record
   a_record_counts_trigger :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       record_r.valid |-> (record_r.count != '0));
+
+  a_placed_entry_joined :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_place |-> (placed == joined));
 
   a_placed_record_leaves :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_place |=> !record_r.valid);

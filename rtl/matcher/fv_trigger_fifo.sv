@@ -128,6 +128,8 @@ module fv_trigger_fifo
   // NEW ENTRY
   trigger_entry_t                      trigger_entry;
   trigger_entry_t                      new_entry;
+  logic           [TRIGGER_CODE_W-1:0] trigger_code;
+  logic           [TRIGGER_CODE_W-1:0] record_code;
   logic           [TRIGGER_CODE_W-1:0] new_code;
   logic                                trigger_write;
   logic                                entry_write;
@@ -150,10 +152,20 @@ module fv_trigger_fifo
 
   fv_secded_enc #(
       .DATA_W(TRIGGER_DATA_W)
-  ) u_entry_encode (
-      .i_data(new_entry),
-      .o_code(new_code)
+  ) u_trigger_encode (
+      .i_data(trigger_entry),
+      .o_code(trigger_code)
   );
+
+  fv_secded_enc #(
+      .DATA_W(TRIGGER_DATA_W)
+  ) u_record_encode (
+      .i_data(record_entry),
+      .o_code(record_code)
+  );
+
+  // Both entries are encoded, and the free-entry decision only picks one.
+  assign new_code = record_place ? record_code : trigger_code;
 
   // SWEEP READ STAGE
   trigger_word_t                       sweep_word_r;

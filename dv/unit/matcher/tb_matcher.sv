@@ -1939,7 +1939,7 @@ module tb_matcher;
     double_upset(t, 50, 40);
     upset_cycle  = cycle;
     closed_cycle = -1;
-    while ((closed_cycle < 0) && (cycle <= upset_cycle + CLOSE_LIMIT)) begin
+    while ((closed_cycle < 0) && (cycle < upset_cycle + CLOSE_LIMIT)) begin
       @(negedge clk);
       if (head.valid && head.closed && head.entry_error) begin
         closed_cycle = cycle;
