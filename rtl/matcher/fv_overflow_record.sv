@@ -28,7 +28,10 @@ module fv_overflow_record
   overflow_record_t record_r;
   overflow_record_t record_nxt;
   overflow_record_t joined;
+  // The valid and EC0-seen bits of the placed view are read by an assertion only.
+  /* verilator lint_off UNUSEDSIGNAL */
   overflow_record_t placed;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic             trigger;
   logic             ec0;
 
