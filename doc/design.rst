@@ -86,11 +86,12 @@ strobe      ``fv_timing``        ``sample_r`` (command word, source, latency, ca
 ``d+1..3``  ``fv_trigger_bcid``  reduction stages 1 to 3
 ``d+4``     ``fv_trigger_bcid``  final subtraction into ``trigger_r``
 ``d+5``     ``fv_trigger_fifo``  entry encoded and written while ``o_trigger_valid`` is high
-``d+6``     ``fv_trigger_head``  entry at the next builder slot decoded into ``head_r``
+``d+6``     ``fv_trigger_fifo``  entry at the builder slot read into ``head_word_r``
+``d+7``     ``fv_trigger_head``  head word decoded into ``head_r``
 ==========  ===================  ===============================================================
 
 A command sampled in crossing ``c`` thus reaches the matcher in the phase-0 cycle of crossing
-``c + 3``. With an empty FIFO the builder sees it in its head register two cycles later.
+``c + 3``. With an empty FIFO the builder sees it in its head register three cycles later.
 ``o_inject`` is a register loaded on entry to phase 0 with ``INJECT_ENABLE`` for the one crossing
 after a CAL.
 
@@ -203,7 +204,8 @@ in ``fv_ram_flop``. There are six read ports (four engines, the head and the swe
 ports. The new-entry port is the higher one, so it wins over a sweep write-back to the same slot.
 The write and builder pointers (6 bits each) and the sweep pointer (5 bits) share one triplicated
 register. Occupancy is the write pointer less the builder pointer, and ``o_busy`` is registered
-from it, from a waiting overflow record and from the quadrants' ``o_ring_low``.
+from it, from an engine that has fallen 24 entries behind the write pointer, and from the
+quadrants' ``o_ring_low``.
 
 ``fv_overflow_record`` keeps the record in a triplicated register and places it in the first cycle
 an entry is free. A trigger in the placing cycle joins the record, which keeps L1ID order. The
@@ -211,12 +213,18 @@ placed record reuses entry fields. ``bcid`` carries the count before EC0, ``tag`
 bits of ``window_before`` carry the count after EC0, and ``window_before[0]`` carries the
 EC0-overflow flag.
 
-The sweep visits one slot per cycle. It registers the word, and in the next cycle decodes it and
-writes back the corrected entry, or the entry with its sticky ``expired`` bit set once ``age(T)``
-has reached 960. It writes only if the slot was occupied both when read and now. An uncorrectable
-entry is counted once per filling of its slot. ``fv_trigger_head`` decodes the entry at the next
-value of the builder pointer, derives ``closed`` and ``expired``, and registers the result in each
-cycle.
+The sweep visits one slot per cycle in three stages. It registers the word, decodes it into a
+repair register (the corrected entry, or the entry with its sticky ``expired`` bit set once
+``age(T)`` has reached 960), and encodes and writes it back in the third cycle. It writes only if
+the slot was occupied both when read and now. The new entry and the overflow record are encoded
+side by side, and the free-entry decision only selects one of the two codewords. An uncorrectable
+entry is counted once per filling of its slot, by the sweep or, if the sweep has not reached it
+yet, at the head pop.
+
+The head port reads the array at the registered builder pointer into ``head_word_r`` with no pop
+or write bypass in front of it, so a new entry reaches the head one cycle after it is written.
+``fv_trigger_head`` decodes that word, derives ``closed`` and ``expired``, and registers the result
+in each cycle. An uncorrectable entry is closed at once, without waiting for its window.
 
 **Quadrant engines.** Each ``fv_quadrant_engine`` walks the FIFO with a triplicated pointer. We
 decode the entry at that pointer into ``entry_r`` in each cycle instead of keeping a copy, so the
@@ -347,9 +355,10 @@ The clock period is 12.5 ns. We keep the logic between registers short in each u
   leaving limit, which keeps the vote and subtraction of the retire crossing off its ranges.
 * Matcher. Trigger FIFO words are decoded into registers (``entry_r``, ``head_r``) before the
   engines and the framer use them, which keeps the six-port array multiplexer and the decoder off
-  their state logic. ``fv_hit_filter`` checks, filters and re-encodes in the cycle after
-  ``data_r``. ``o_read_ready`` is formed in the same cycle from the collector's write register and
-  the ring pointers, and reaches the engine's search state without a register between.
+  their state logic. The head word is registered before its decoder. ``fv_hit_filter`` checks,
+  filters and re-encodes in the cycle after ``data_r``. The engine computes its next search state
+  for a taken and a refused read in advance, and the ring's ``o_read_ready`` only selects between
+  them.
 * Builder. The reader decodes the FIFO head register and encodes the hit again before
   ``hit_r``. The framer decodes ``hit_r`` in front of the link word and CRC registers. The take
   of a dropped hit waits for the next slot, which keeps that decoder off the pop path of the
@@ -502,15 +511,14 @@ read it puts on the ring port and one for its end marker. It gets one back for e
 that the filter discards and for each pop by the reader. A credit is therefore held for each read
 in flight, and the FIFO cannot overflow.
 
-**Freeing trigger FIFO entries.** An entry is freed when the framer pops it after its trailer, or
-after the last frame of a record. For a trigger entry the four engines have written their end
-markers by then, because the reader needs all four before the trailer. Engines write no marker for
-an overflow record, and ``fv_trigger_fifo`` does not compare the engine pointers, so nothing in the
-freeing logic waits for an engine to pass a record (see Open points). The engine skips a record two
-cycles after it writes the marker of the trigger ahead. The builder needs at least five cycles from
-that marker to the pop of the record: one to write the event word, one to take it, and three for
-the head to pop the trigger and show the record. The matcher testbench pops as fast as this and
-finds the record's slot freed three cycles after the engine has passed it.
+**Freeing trigger FIFO entries.** The framer pops an entry after its trailer, or after the last
+frame of a record. The entry is free for a new trigger only when the builder pointer and all four
+engine pointers have passed it. For a trigger entry the engines have passed it by the pop, because
+the reader needs all four end markers before the trailer. Engines write no marker for an overflow
+record, so a busy engine may still sit on a popped record. Each engine pointer is compared with the
+write pointer with its wrap bit inverted, and the FIFO takes no new entry while an engine would be
+lapped. The assertions ``a_engine_within_fifo`` and ``a_engine_slot_kept`` check that no engine
+falls outside the occupied range and that no slot is written while an engine is still on it.
 
 Counter sources
 ---------------
@@ -547,12 +555,3 @@ accepted triggers                       ``fv_trigger_matcher``       trigger pul
 frames sent                             ``fv_framer``                trailer sent
 link resets                             ``fv_event_builder``         link-reset pulse
 ======================================  ===========================  ==============================
-
-Open points
------------
-
-* ``fv_trigger_fifo`` frees an entry on the builder pointer alone. The engine pointers are not
-  compared, so the rule that an entry is freed only when the builder and every engine have passed
-  it is not implemented. The RTL relies on the three-cycle margin given under Inter-unit timing,
-  and on the assertion ``a_engine_not_behind_head`` to catch a violation.
-
