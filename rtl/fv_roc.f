@@ -8,6 +8,7 @@ rtl/common/fv_ram_flop.sv
 rtl/common/fv_sync.sv
 rtl/common/fv_reset_sync.sv
 rtl/common/fv_run_flag.sv
+rtl/common/fv_range_table.sv
 
 rtl/column/fv_column_pkg.sv
 rtl/column/fv_column.sv
@@ -21,12 +22,10 @@ rtl/collector/fv_late_reporter.sv
 rtl/collector/fv_quadrant_collector.sv
 
 rtl/ring/fv_ring_pkg.sv
-rtl/ring/fv_ring_drop_table.sv
 rtl/ring/fv_ring_manager.sv
 
 rtl/matcher/fv_matcher_pkg.sv
 rtl/matcher/fv_hit_filter.sv
-rtl/matcher/fv_loss_table.sv
 rtl/matcher/fv_overflow_record.sv
 rtl/matcher/fv_quadrant_engine.sv
 rtl/matcher/fv_trigger_fifo.sv

@@ -116,17 +116,17 @@ module fv_trigger_matcher
   logic        [QUADRANTS-1:0]                     hit_uncorrectable;
 
   for (genvar q = 0; q < QUADRANTS; q++) begin : g_quadrant
-    fv_loss_table u_late_table (
-        .i_clk            (i_clk),
-        .i_rst_n          (i_rst_n),
-        .i_rst_tmr_n      (i_rst_tmr_n),
-        .i_tag            (i_timebase.tag),
-        .i_phase0         (i_timebase.phase0),
-        .i_retire_crossing(i_retire_crossing[q]),
-        .i_loss_valid     (i_late_valid[q]),
-        .i_loss_tag       (i_late_tag[q]),
-        .o_ranges         (late_ranges[q]),
-        .o_mismatch       (table_mismatch[q])
+    fv_range_table u_late_table (
+        .i_clk       (i_clk),
+        .i_rst_n     (i_rst_n),
+        .i_rst_tmr_n (i_rst_tmr_n),
+        .i_tag       (i_timebase.tag),
+        .i_limit     (i_retire_crossing[q] - TAG_W'(READOUT_DELAY)),
+        .i_apply     (i_timebase.phase0),
+        .i_loss_valid(i_late_valid[q]),
+        .i_loss_tag  (i_late_tag[q]),
+        .o_ranges    (late_ranges[q]),
+        .o_mismatch  (table_mismatch[q])
     );
 
     fv_quadrant_engine u_engine (

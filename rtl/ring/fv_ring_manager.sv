@@ -11,6 +11,7 @@ module fv_ring_manager
     input  logic                              i_clk,
     input  logic                              i_rst_n,
     input  logic            [ TMR_COPIES-1:0] i_rst_tmr_n,
+    input  logic            [ TMR_COPIES-1:0] i_release_tmr_n,
     // The shared bundles carry more fields than the ring reads.
     /* verilator lint_off UNUSEDSIGNAL */
     input  timebase_t                         i_timebase,
@@ -46,9 +47,20 @@ module fv_ring_manager
   localparam logic [TAG_W-1:0] EXPIRY = TAG_W'(EXPIRY_AGE);
   localparam int TMR_REGISTERS = 7;
 
+  // OUT OF RESET
+  logic run;
+
+  fv_run_flag u_run_flag (
+      .i_clk          (i_clk),
+      .i_release_tmr_n(i_release_tmr_n),
+      .o_run          (run)
+  );
+
   // TRIPLICATED STATE
   logic             [   RING_PTR_W-1:0] write_pointer_r;
   logic             [   RING_PTR_W-1:0] write_pointer_nxt;
+  logic                                 full_r;
+  logic                                 full_nxt;
   logic             [   RING_PTR_W-1:0] retire_pointer_r;
   logic             [   RING_PTR_W-1:0] retire_pointer_nxt;
   retire_crossing_t                     crossing_r;
@@ -62,12 +74,12 @@ module fv_ring_manager
   logic             [TMR_REGISTERS-1:0] mismatch;
 
   fv_tmr_reg #(
-      .WIDTH(RING_PTR_W)
+      .WIDTH(RING_PTR_W + 1)
   ) u_write_pointer (
       .i_clk     (i_clk),
       .i_rst_n   (i_rst_tmr_n),
-      .i_d       (write_pointer_nxt),
-      .o_q       (write_pointer_r),
+      .i_d       ({full_nxt, write_pointer_nxt}),
+      .o_q       ({full_r, write_pointer_r}),
       .o_mismatch(mismatch[0])
   );
 
@@ -122,19 +134,21 @@ module fv_ring_manager
   );
 
   // OCCUPANCY
+  // The full flag is kept beside the write pointer, so that the write decision and the read
+  // ready take no subtraction of the pointers.
   logic [RING_PTR_W-1:0] occupancy;
   logic                  ring_full;
 
   assign occupancy = write_pointer_r - retire_pointer_r;
-  assign ring_full = occupancy >= RING_SIZE;
+  assign ring_full = full_r;
 
   // WRITE
   logic write_accept;
   logic write_drop;
   logic write_bank;
 
-  assign write_accept = i_rst_n && i_write_valid && !ring_full;
-  assign write_drop = i_rst_n && i_write_valid && ring_full;
+  assign write_accept = run && i_write_valid && !ring_full;
+  assign write_drop = run && i_write_valid && ring_full;
   assign write_bank = write_pointer_r[0];
   assign write_pointer_nxt = write_pointer_r + RING_PTR_W'(write_accept);
 
@@ -143,7 +157,7 @@ module fv_ring_manager
   logic read_accept;
 
   assign read_bank = i_read_address[0];
-  assign o_read_ready = i_rst_n && !(write_accept && (write_bank == read_bank));
+  assign o_read_ready = run && !(write_accept && (write_bank == read_bank));
   assign read_accept = i_read_valid && o_read_ready;
 
   // BANKS
@@ -228,8 +242,8 @@ module fv_ring_manager
   // RETIRE REQUEST
   logic retire_done;
 
-  assign retire_done = i_rst_n && request_r.request && i_retire_done;
-  assign request_nxt.request = i_rst_n;
+  assign retire_done = request_r.request && i_retire_done;
+  assign request_nxt.request = 1'b1;
   assign request_nxt.tag = (!request_r.request || retire_done) ? retire_target : request_r.tag;
 
   assign o_retire_request = request_r.request;
@@ -251,9 +265,20 @@ module fv_ring_manager
 
   assign response_distance = write_pointer_r - response_r.pointer;
   assign response_usable = response_r.valid && !response_r.error && !response_r.unwritten;
-  assign retire_move = i_rst_n && response_usable && (response_distance <= occupancy);
+  assign retire_move = response_usable && (response_distance <= occupancy);
 
   assign retire_pointer_nxt = retire_move ? response_r.pointer : retire_pointer_r;
+
+  // NEXT FULL FLAG
+  // The next occupancy is the distance behind the write pointer of the new retire pointer, plus
+  // the write of this cycle. Both cases are compared in parallel and selected by the move.
+  logic full_if_move;
+  logic full_if_stay;
+
+  assign full_if_move = (response_distance == RING_SIZE)
+      || (write_accept && (response_distance == RING_SIZE - 1'b1));
+  assign full_if_stay = ring_full || (write_accept && (occupancy == RING_SIZE - 1'b1));
+  assign full_nxt = retire_move ? full_if_move : full_if_stay;
   assign crossing_nxt.started = crossing_r.started || retire_move;
   assign crossing_nxt.tag = retire_move ? response_r.tag : crossing_r.tag;
 
@@ -268,9 +293,7 @@ module fv_ring_manager
   logic [TAG_W-1:0] drop_tag_r;
   logic [TAG_W-1:0] leaving_limit;
 
-  // The table applies its limit a cycle late. Before the first move the limit is therefore kept
-  // two crossings ahead, so that it is still ahead of the crossing after a tag step.
-  assign leaving_limit = crossing_r.started ? crossing_r.tag - DELAY : i_timebase.tag + TAG_W'(2);
+  assign leaving_limit = o_retire_crossing - DELAY;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -286,14 +309,15 @@ module fv_ring_manager
     end
   end
 
-  fv_ring_drop_table u_drop_table (
+  fv_range_table u_drop_table (
       .i_clk       (i_clk),
       .i_rst_n     (i_rst_n),
       .i_rst_tmr_n (i_rst_tmr_n),
       .i_tag       (i_timebase.tag),
       .i_limit     (leaving_limit),
-      .i_drop_valid(drop_valid_r),
-      .i_drop_tag  (drop_tag_r),
+      .i_apply     (1'b1),
+      .i_loss_valid(drop_valid_r),
+      .i_loss_tag  (drop_tag_r),
       .o_ranges    (o_drop_ranges),
       .o_mismatch  (mismatch[6])
   );
@@ -348,6 +372,10 @@ module fv_ring_manager
 
   a_no_write_when_full :
   assert property (write_accept |-> !ring_full);
+
+  a_full_flag :
+  assert property (ring_full == (occupancy >= RING_SIZE))
+  else $error("ring %0d: full flag %0d at occupancy %0d", QUADRANT, ring_full, occupancy);
 
   a_read_not_on_written_bank :
   assert property ((read_accept && write_accept) |-> (read_bank != write_bank));

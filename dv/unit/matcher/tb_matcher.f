@@ -7,7 +7,7 @@ rtl/matcher/fv_matcher_pkg.sv
 rtl/matcher/fv_overflow_record.sv
 rtl/matcher/fv_trigger_fifo.sv
 rtl/matcher/fv_trigger_head.sv
-rtl/matcher/fv_loss_table.sv
+rtl/common/fv_range_table.sv
 rtl/matcher/fv_hit_filter.sv
 rtl/matcher/fv_quadrant_engine.sv
 rtl/matcher/fv_trigger_matcher.sv

@@ -3,6 +3,7 @@ rtl/common/fv_tmr_reg.sv
 rtl/common/fv_sram_model.sv
 rtl/common/fv_sram_sp.sv
 rtl/ring/fv_ring_pkg.sv
-rtl/ring/fv_ring_drop_table.sv
+rtl/common/fv_run_flag.sv
+rtl/common/fv_range_table.sv
 rtl/ring/fv_ring_manager.sv
 dv/unit/ring/tb_ring.sv

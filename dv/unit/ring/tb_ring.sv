@@ -11,6 +11,9 @@ module tb_ring;
   // Mirror of the drop table's triplicated word, for upset injection
   typedef struct packed {
     loss_range_t [LOSS_RANGES-1:0]  range;
+    logic [LOSS_RANGES-1:0]         leave;
+    logic [LOSS_RANGES-1:0]         clip;
+    logic [TAG_W-1:0]               clip_limit;
     logic [$clog2(LOSS_RANGES)-1:0] newest;
     logic [TAG_W-1:0]               limit;
   } drop_table_t;
@@ -26,6 +29,7 @@ module tb_ring;
   // DUT
   logic                              rst_n;
   logic            [ TMR_COPIES-1:0] rst_tmr_n;
+  logic            [ TMR_COPIES-1:0] release_tmr_n;
   timebase_t                         timebase;
   config_t                           config_bundle;
   logic                              write_valid;
@@ -54,6 +58,7 @@ module tb_ring;
       .i_clk            (clk),
       .i_rst_n          (rst_n),
       .i_rst_tmr_n      (rst_tmr_n),
+      .i_release_tmr_n  (release_tmr_n),
       .i_timebase       (timebase),
       .i_config         (config_bundle),
       .i_write_valid    (write_valid),
@@ -112,6 +117,10 @@ module tb_ring;
   logic hold_valid_next;
   logic [TAG_W-1:0] hold_tag_next;
 
+  // The run flag takes the reset chains one stage early, so it sees the next reset value before
+  // the rising edge at which that value is applied.
+  assign release_tmr_n = {TMR_COPIES{rst_n_next}};
+
   // TIME BASE AND COLLECTOR INDEX
   logic [TAG_W-1:0] tag;
   logic phase0;
@@ -148,9 +157,15 @@ module tb_ring;
   hit_codeword_t m_read_data2;
   bit m_drop_valid;
   logic [TAG_W-1:0] m_drop_tag;
-  logic [TAG_W-1:0] m_limit;  // leaving limit of the last cycle, as the table applies it
+  logic [TAG_W-1:0] m_last_tag;  // the table counts ages from the tag of the last cycle
+  logic [TAG_W-1:0] m_limit;  // limit taken in the last cycle, compared in this one
+  logic [TAG_W-1:0] m_clip_limit;  // limit compared in the last cycle, applied in this one
+  bit m_leave[LOSS_RANGES];
+  bit m_clip[LOSS_RANGES];
   loss_range_t m_table[LOSS_RANGES];
   logic [$clog2(LOSS_RANGES)-1:0] m_newest;
+  loss_range_t [LOSS_RANGES-1:0] last_ranges;  // ranges shown in the last cycle
+  bit last_ranges_known;
   bit m_low;
   bit m_upset;
   bit m_upset_step;
@@ -181,6 +196,8 @@ module tb_ring;
   int upsets;
   int live_range_flips;
   int coverage_checks;
+  int leaving_checks;
+  int tags_given_up;
 
   // CHECKS
   task automatic mismatch(input string what, input string got, input string expected);
@@ -266,50 +283,119 @@ module tb_ring;
     end
   endtask
 
+  // A tag that some range covered in the last cycle may be given up only once it is older than
+  // the retire crossing less D. This holds for any timing of the table's pipeline.
+  task automatic check_leaving();
+    logic [TAG_W-1:0] limit_age;
+
+    if (!rst_n || !last_ranges_known) return;
+    if (drop_ranges == last_ranges) return;
+    limit_age = age(tag, expected_crossing() - TAG_W'(D));
+    for (int e = 0; e < LOSS_RANGES; e++) begin
+      logic [TAG_W-1:0] first_age;
+      logic [TAG_W-1:0] last_age;
+
+      if (!last_ranges[e].valid) continue;
+      first_age = age(tag, last_ranges[e].first);
+      last_age  = age(tag, last_ranges[e].last);
+      for (int tag_age = int'(last_age); tag_age <= int'(first_age); tag_age++) begin
+        bit covered;
+
+        leaving_checks++;
+        covered = 1'b0;
+        for (int now = 0; now < LOSS_RANGES; now++) begin
+          if (drop_ranges[now].valid && (age(tag, drop_ranges[now].first) >= TAG_W'(tag_age))
+              && (TAG_W'(tag_age) >= age(tag, drop_ranges[now].last))) begin
+            covered = 1'b1;
+          end
+        end
+        if (!covered && (tag_age <= int'(limit_age))) begin
+          mismatch("range left early", $sformatf("tag %0h given up at age %0d", tag - TAG_W'(
+                   tag_age), tag_age), $sformatf("kept up to age %0d", limit_age));
+        end
+        if (!covered) tags_given_up++;
+      end
+    end
+  endtask
+
+  task automatic remember_ranges();
+    last_ranges = drop_ranges;
+    last_ranges_known = rst_n;
+  endtask
+
   // MODEL OF THE DROP TABLE
+  // The leaving limit is taken in one cycle and compared with the ranges in the next. The range
+  // then leaves, or has its first tag clipped to that limit, in the cycle after the compare,
+  // unless a drop has changed it in between. Ages count from the tag of the cycle before.
   task automatic model_table(input logic [TAG_W-1:0] limit);
     logic [TAG_W-1:0] limit_age;
     logic [TAG_W-1:0] drop_age;
     logic [TAG_W-1:0] newest_first_age;
     logic [TAG_W-1:0] newest_last_age;
-    bit joins;
+    bit leave_next[LOSS_RANGES];
+    bit clip_next[LOSS_RANGES];
+    bit covered;
+    int written;
     int free;
 
-    limit_age = age(tag, limit);
+    // apply the compares of the last cycle
     for (int i = 0; i < LOSS_RANGES; i++) begin
-      if (m_table[i].valid) begin
-        if (age(tag, m_table[i].last) > limit_age) begin
-          m_table[i].valid = 1'b0;
-          leavings++;
-        end else if (age(tag, m_table[i].first) > limit_age) begin
-          m_table[i].first = limit;
-          clips++;
-        end
+      if (m_table[i].valid && m_leave[i]) begin
+        m_table[i].valid = 1'b0;
+        leavings++;
+      end else if (m_table[i].valid && m_clip[i]) begin
+        if (m_table[i].first != m_clip_limit) clips++;
+        m_table[i].first = m_clip_limit;
       end
     end
 
-    if (!m_drop_valid) return;
-
-    drop_age = age(tag, m_drop_tag);
-    free = -1;
-    for (int i = LOSS_RANGES - 1; i >= 0; i--) begin
-      if (!m_table[i].valid) free = i;
+    // compare with the limit taken in the last cycle
+    limit_age = age(m_last_tag, m_limit);
+    for (int i = 0; i < LOSS_RANGES; i++) begin
+      leave_next[i] = m_table[i].valid && (age(m_last_tag, m_table[i].last) > limit_age);
+      clip_next[i]  = m_table[i].valid && (age(m_last_tag, m_table[i].first) > limit_age);
     end
 
-    newest_first_age = age(tag, m_table[m_newest].first);
-    newest_last_age = age(tag, m_table[m_newest].last);
-    joins = (drop_age <= newest_first_age) && (int'(drop_age) + 1 >= int'(newest_last_age));
-    if (m_table[m_newest].valid && (joins || free < 0)) begin
-      if (drop_age > newest_first_age) m_table[m_newest].first = m_drop_tag;
-      if (drop_age < newest_last_age) m_table[m_newest].last = m_drop_tag;
-      if (free < 0) widenings++;
-    end else begin
-      m_table[free].valid = 1'b1;
-      m_table[free].first = m_drop_tag;
-      m_table[free].last = m_drop_tag;
-      m_newest = $clog2(LOSS_RANGES)'(free);
-      openings++;
+    // enter the drop of the last cycle
+    written = -1;
+    if (m_drop_valid) begin
+      drop_age = age(m_last_tag, m_drop_tag);
+      covered  = 1'b0;
+      free     = -1;
+      for (int i = LOSS_RANGES - 1; i >= 0; i--) begin
+        if (!m_table[i].valid) free = i;
+        if (m_table[i].valid && (age(m_last_tag, m_table[i].first) >= drop_age)
+            && (drop_age >= age(m_last_tag, m_table[i].last))) begin
+          covered = 1'b1;
+        end
+      end
+      newest_first_age = age(m_last_tag, m_table[m_newest].first);
+      newest_last_age = age(m_last_tag, m_table[m_newest].last);
+      if (covered || (drop_age > limit_age)) begin
+        // nothing to enter
+      end else if (m_table[m_newest].valid
+                   && ((int'(drop_age) + 1 == int'(newest_last_age)) || (free < 0))) begin
+        if (drop_age > newest_first_age) m_table[m_newest].first = m_drop_tag;
+        if (drop_age < newest_last_age) m_table[m_newest].last = m_drop_tag;
+        if (free < 0) widenings++;
+        written = int'(m_newest);
+      end else begin
+        m_table[free].valid = 1'b1;
+        m_table[free].first = m_drop_tag;
+        m_table[free].last = m_drop_tag;
+        m_newest = $clog2(LOSS_RANGES)'(free);
+        openings++;
+        written = free;
+      end
     end
+
+    for (int i = 0; i < LOSS_RANGES; i++) begin
+      m_leave[i] = leave_next[i] && (i != written);
+      m_clip[i]  = clip_next[i] && (i != written);
+    end
+    m_clip_limit = m_limit;
+    m_limit = limit;
+    m_last_tag = tag;
   endtask
 
   // A hold older than the expiry age stops retirement at that age.
@@ -343,7 +429,11 @@ module tb_ring;
     m_read_known2 = 1'b0;
     m_drop_valid = 1'b0;
     m_drop_tag = '0;
+    m_last_tag = tag;
     m_limit = '0;
+    m_clip_limit = '0;
+    foreach (m_leave[i]) m_leave[i] = 1'b0;
+    foreach (m_clip[i]) m_clip[i] = 1'b0;
     foreach (m_table[i]) m_table[i] = '0;
     m_newest = 0;
     m_low = 1'b0;
@@ -383,9 +473,7 @@ module tb_ring;
     if (accept_read) accepted_reads++;
 
     // drop table, then the new drop
-    // the table takes its limit a cycle late, two crossings ahead until retirement starts
-    model_table(m_limit);
-    m_limit = m_started ? m_crossing - TAG_W'(D) : tag + 2'd2;
+    model_table(expected_crossing() - TAG_W'(D));
     m_drop_valid = drop;
     m_drop_tag = write_codeword.hit.tag;
     if (drop) begin
@@ -608,6 +696,8 @@ module tb_ring;
     #1;
     check_outputs();
     check_coverage();
+    check_leaving();
+    remember_ranges();
 
     // a refused read must go through on its retry
     if (read_valid && !read_ready && rst_n) begin
@@ -691,6 +781,8 @@ module tb_ring;
     upsets = 0;
     live_range_flips = 0;
     coverage_checks = 0;
+    leaving_checks = 0;
+    tags_given_up = 0;
     $display("test %s", name);
     defaults();
   endtask
@@ -702,6 +794,9 @@ module tb_ring;
              drops, openings, widenings, clips, leavings, upsets);
     if (live_range_flips != 0)
       $display("  flipped valid bits of live drop ranges %0d", live_range_flips);
+    if (leaving_checks != 0)
+      $display("  covered tags checked on a range change %0d, given up past the limit %0d",
+               leaving_checks, tags_given_up);
     if (!goal) begin
       test_errors++;
       errors++;
