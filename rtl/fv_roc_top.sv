@@ -148,6 +148,7 @@ module fv_roc_top
       .i_clk            (i_clk),
       .i_rst_n          (rst_n),
       .i_rst_tmr_n      (rst_tmr_n),
+      .i_release_tmr_n  (release_tmr_n),
       .i_timebase       (timebase),
       .i_config         (cfg),
       .i_column_valid   (column_valid[FIRST+:COLUMNS_PER_QUADRANT]),

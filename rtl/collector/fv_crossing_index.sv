@@ -1,8 +1,12 @@
 // Per-crossing index of ring write pointers with its phase-1 read slot.
 module fv_crossing_index (
     input  logic                                             i_clk,
+    // The state takes the per-copy resets, and only the assertions read the voted one.
+    // verilator lint_off UNUSEDSIGNAL
     input  logic                                             i_rst_n,
+    // verilator lint_on UNUSEDSIGNAL
     input  logic                    [fv_pkg::TMR_COPIES-1:0] i_rst_tmr_n,
+    input  logic                                             i_run,
     input  fv_pkg::timebase_t                                i_timebase,
     input  logic                    [fv_pkg::RING_PTR_W-1:0] i_write_pointer,
     input  logic                                             i_retire_request,
@@ -20,8 +24,6 @@ module fv_crossing_index (
 
   import fv_pkg::*;
 
-  localparam int WAIT_W = 2;
-  localparam logic [WAIT_W-1:0] RETIRE_WAIT_MAX = '1;  // lookups passed a waiting retirement
   localparam int STAGES = 3;  // slot to response: macro access, output register, decode
 
   // One stage of a read in flight.
@@ -49,8 +51,6 @@ module fv_crossing_index (
 
   read_stage_t     [      STAGES-1:0] stage_r;
   read_stage_t     [      STAGES-1:0] stage_nxt;
-  logic            [      WAIT_W-1:0] retire_wait_r;
-  logic            [      WAIT_W-1:0] retire_wait_nxt;
 
   logic            [             1:0] unwritten_r;
   index_word_t                        rdata_r;
@@ -69,7 +69,8 @@ module fv_crossing_index (
 
   // SLOT ARBITRATION IN PHASE 1
   // A requester is not served again while its last read is in flight, because it holds the
-  // request until the response comes back.
+  // request until the response comes back. A lookup goes first, but the read it starts keeps it
+  // busy through the next slot, which then goes to a waiting retirement.
   always_comb begin
     retire_busy = 1'b0;
     lookup_busy = 1'b0;
@@ -79,25 +80,18 @@ module fv_crossing_index (
     end
   end
 
-  assign slot = !i_timebase.phase0 && i_rst_n;
+  assign slot = !i_timebase.phase0 && i_run;
   assign retire_ready = i_retire_request && !retire_busy;
   assign lookup_ready = i_lookup_request && !lookup_busy;
-  assign grant_retire = slot && retire_ready && ((retire_wait_r == RETIRE_WAIT_MAX) || !lookup_ready);
-  assign grant_lookup = slot && lookup_ready && !grant_retire;
+  assign grant_retire = slot && retire_ready && !lookup_ready;
+  assign grant_lookup = slot && lookup_ready;
   assign read_tag = grant_retire ? i_retire_tag : i_lookup_tag;
 
-  always_comb begin
-    retire_wait_nxt = retire_wait_r;
-    if (slot) begin
-      retire_wait_nxt = (retire_ready && !grant_retire) ? retire_wait_r + WAIT_W'(1) : '0;
-    end
-  end
-
   // INDEX MACRO
-  assign sram_enable  = (i_timebase.phase0 && i_rst_n) || grant_retire || grant_lookup;
-  assign sram_write   = i_timebase.phase0;
+  assign sram_enable = (i_timebase.phase0 && i_run) || grant_retire || grant_lookup;
+  assign sram_write = i_timebase.phase0;
   assign sram_address = i_timebase.phase0 ? i_timebase.tag : read_tag;
-  assign sram_wdata   = '{pointer: i_write_pointer, code: write_code};
+  assign sram_wdata = '{pointer: i_write_pointer, code: write_code};
 
   fv_sram_sp #(
       .DEPTH(INDEX_DEPTH),
@@ -118,12 +112,12 @@ module fv_crossing_index (
   end
 
   fv_tmr_reg #(
-      .WIDTH($bits(stage_r) + WAIT_W)
+      .WIDTH($bits(stage_r))
   ) u_slot_state (
       .i_clk     (i_clk),
       .i_rst_n   (i_rst_tmr_n),
-      .i_d       ({stage_nxt, retire_wait_nxt}),
-      .o_q       ({stage_r, retire_wait_r}),
+      .i_d       (stage_nxt),
+      .o_q       (stage_r),
       .o_mismatch(o_mismatch)
   );
 
@@ -181,9 +175,14 @@ module fv_crossing_index (
   a_one_read_per_slot :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !(grant_retire && grant_lookup));
 
-  a_retire_not_starved :
+  // With slots two cycles apart, a retirement passed over in one slot is served in the next, so
+  // it waits at most one crossing for the slot.
+  logic retire_passed_over;
+  assign retire_passed_over = slot && retire_ready && !grant_retire;
+
+  a_retire_served_next_slot :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      (slot && retire_ready && (retire_wait_r == RETIRE_WAIT_MAX)) |-> grant_retire);
+      retire_passed_over ##1 !slot ##1 slot |-> grant_retire);
 
   a_one_response :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !(o_retire_done && o_lookup_done));

@@ -5,6 +5,7 @@ module fv_quadrant_collector #(
     input  logic                                                       i_clk,
     input  logic                                                       i_rst_n,
     input  logic                    [          fv_pkg::TMR_COPIES-1:0] i_rst_tmr_n,
+    input  logic                    [          fv_pkg::TMR_COPIES-1:0] i_release_tmr_n,
     input  fv_pkg::timebase_t                                          i_timebase,
     // Only the late bound is used here.
     // verilator lint_off UNUSEDSIGNAL
@@ -93,9 +94,18 @@ module fv_quadrant_collector #(
   logic                                     index_mismatch;
   logic                                     mismatch_r;
 
+  // OUT OF RESET
+  logic                                     run;
+
+  fv_run_flag u_run_flag (
+      .i_clk          (i_clk),
+      .i_release_tmr_n(i_release_tmr_n),
+      .o_run          (run)
+  );
+
   // COLUMN FIFOS
   // No column transfer is accepted while the collector is in reset.
-  assign o_column_ready = ~fifo_full & {COLUMNS_PER_QUADRANT{i_rst_n}};
+  assign o_column_ready = ~fifo_full & {COLUMNS_PER_QUADRANT{run}};
   assign fifo_push      = i_column_valid & o_column_ready;
 
   for (genvar column = 0; column < COLUMNS_PER_QUADRANT; column++) begin : g_fifo
@@ -220,7 +230,7 @@ module fv_quadrant_collector #(
   // LATENESS CHECK
   // Every hit still waiting is compared in the strobe cycle, including the one dropped in the
   // cycle before, whose write slot would have been this one.
-  assign late_check = i_timebase.phase0 && i_rst_n;
+  assign late_check = i_timebase.phase0 && run;
   assign late_tag   = i_timebase.tag - TAG_W'(READOUT_DELAY) - TAG_W'(i_config.late_bound) - TAG_W'(1);
   assign late_stamp = late_tag[STAMP_W-1:0];
   assign late_age = STAMP_W'(READOUT_DELAY) + STAMP_W'(i_config.late_bound) + STAMP_W'(1);
@@ -269,6 +279,7 @@ module fv_quadrant_collector #(
       .i_clk            (i_clk),
       .i_rst_n          (i_rst_n),
       .i_rst_tmr_n      (i_rst_tmr_n),
+      .i_run            (run),
       .i_timebase       (i_timebase),
       .i_write_pointer  (i_write_pointer),
       .i_retire_request (i_retire_request),

@@ -10,6 +10,7 @@ rtl/column/fv_pixel_latch.sv
 rtl/column/fv_count_spreader.sv
 rtl/column/fv_column.sv
 rtl/column/fv_column_readout.sv
+rtl/common/fv_run_flag.sv
 rtl/collector/fv_column_fifo.sv
 rtl/collector/fv_late_reporter.sv
 rtl/collector/fv_crossing_index.sv

@@ -41,6 +41,7 @@ module tb_collector;
   logic clk;
   logic rst_n;
   logic [TMR_COPIES-1:0] rst_tmr_n;
+  logic [TMR_COPIES-1:0] release_tmr_n;
   timebase_t timebase;
   config_t configuration;
   logic [PIXELS-1:0] fe_hit;
@@ -109,6 +110,7 @@ module tb_collector;
       .i_clk            (clk),
       .i_rst_n          (rst_n),
       .i_rst_tmr_n      (rst_tmr_n),
+      .i_release_tmr_n  (release_tmr_n),
       .i_timebase       (timebase),
       .i_config         (configuration),
       .i_column_valid   (column_valid[QUADRANT_COLUMNS-1:0]),
@@ -171,6 +173,10 @@ module tb_collector;
 
   // STIMULUS CONTROLS
   bit stim_reset = 1'b1;
+
+  // The run flags take the reset chains one stage early. The reset applied after the next rising
+  // edge is already set before it.
+  assign release_tmr_n = {TMR_COPIES{!stim_reset}};
   int hit_permille_quadrant = 0;
   int hit_permille_other = 0;
   bit burst_next = 1'b0;
@@ -335,7 +341,7 @@ module tb_collector;
       3: u_collector.g_fifo[0].u_fifo.u_pointers.copy_r[copy][position%6] ^= 1'b1;
       4: u_collector.g_fifo[3].u_fifo.u_pointers.copy_r[copy][position%6] ^= 1'b1;
       5: u_collector.u_control.copy_r[copy][position%5] ^= 1'b1;
-      6: u_collector.u_index.u_slot_state.copy_r[copy][position%8] ^= 1'b1;
+      6: u_collector.u_index.u_slot_state.copy_r[copy][position%6] ^= 1'b1;
       default: u_readout.g_column[15].u_column.u_control.copy_r[copy][position%(ROW_W+1)] ^= 1'b1;
     endcase
     model_tmr_total++;
