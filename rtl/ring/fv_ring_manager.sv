@@ -268,6 +268,8 @@ module fv_ring_manager
   assign retire_move = response_usable && (response_distance <= occupancy);
 
   assign retire_pointer_nxt = retire_move ? response_r.pointer : retire_pointer_r;
+  assign crossing_nxt.started = crossing_r.started || retire_move;
+  assign crossing_nxt.tag = retire_move ? response_r.tag : crossing_r.tag;
 
   // NEXT FULL FLAG
   // The next occupancy is the distance behind the write pointer of the new retire pointer, plus
@@ -279,11 +281,9 @@ module fv_ring_manager
       || (write_accept && (response_distance == RING_SIZE - 1'b1));
   assign full_if_stay = ring_full || (write_accept && (occupancy == RING_SIZE - 1'b1));
   assign full_nxt = retire_move ? full_if_move : full_if_stay;
-  assign crossing_nxt.started = crossing_r.started || retire_move;
-  assign crossing_nxt.tag = retire_move ? response_r.tag : crossing_r.tag;
 
-  // Until the first move the crossing reads one crossing ahead of the leaving limit, so that
-  // neither loss table lets anything leave.
+  // Until the first move the crossing reads D + 1 ahead of the tag. The leaving limit of both
+  // tables then lies ahead of every range, and nothing leaves.
   assign o_retire_crossing = crossing_r.started ? crossing_r.tag : i_timebase.tag + DELAY + 1'b1;
   assign o_write_pointer = write_pointer_r;
   assign o_retire_pointer = retire_pointer_r;
