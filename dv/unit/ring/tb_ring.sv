@@ -1044,8 +1044,9 @@ module tb_ring;
     run_crossings(1100);
     end_test("ring_full",
              (drops > 1000) && (widenings > 5) && (openings > 8) && (clips > 0)
-             && (leavings > 8) && (coverage_checks > 10000),
-             "drops entered, widened, clipped and left");
+             && (leavings > 8) && (coverage_checks > 10000) && (leaving_checks > 10000)
+             && (tags_given_up > 0),
+             "drops entered, widened, clipped and left, no covered tag given up early");
   endtask
 
   task automatic test_uncorrectable();
@@ -1126,7 +1127,8 @@ module tb_ring;
     burst_rate = 0;
     run_crossings(600);
     end_test("drop_table_upsets",
-             (drops > 300) && (live_range_flips > 20) && (coverage_checks > 10000),
+             (drops > 300) && (live_range_flips > 20) && (coverage_checks > 10000)
+             && (leaving_checks > 10000) && (tags_given_up > 0),
              "live drop ranges kept through single-copy flips, each counted");
   endtask
 
