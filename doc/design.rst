@@ -20,9 +20,9 @@ column readout  ``fv_column_readout``          16 ``fv_column`` with 16 ``fv_pix
 collector       ``fv_quadrant_collector``      four ``fv_column_fifo``,
                 ``g_quadrant[q].u_collector``  ``fv_late_reporter``, ``fv_crossing_index``
 ring manager    ``fv_ring_manager``            two ring banks (``fv_sram_sp``),
-                ``g_quadrant[q].u_ring``       ``fv_ring_drop_table``
+                ``g_quadrant[q].u_ring``       ``fv_range_table`` (drop ranges)
 matcher         ``fv_trigger_matcher``         ``fv_trigger_fifo`` with ``fv_overflow_record``,
-                ``u_matcher``                  ``fv_trigger_head``, four ``fv_loss_table``,
+                ``u_matcher``                  ``fv_trigger_head``, four ``fv_range_table``,
                                                four ``fv_quadrant_engine`` with
                                                ``fv_hit_filter``
 builder         ``fv_event_builder``           four ``fv_event_fifo``, ``fv_event_reader``,
@@ -53,7 +53,7 @@ command word and settings captured (``sample_r``)  index read slot (``fv_crossin
 index entry written (``fv_crossing_index``)        lateness result reported
                                                    (``fv_quadrant_collector``, ``fv_column``)
 waiting hits compared with the late tag
-late-loss ranges clipped (``fv_loss_table``)
+late-loss ranges clipped (``fv_range_table``)
 =================================================  =================================================
 
 Fast-command and timing unit
@@ -157,9 +157,9 @@ turns 64 crossings old. The search and the drop therefore never wait for the inc
 
 **Index.** ``fv_crossing_index`` writes entry ``tag`` in each phase-0 cycle with the ring write
 pointer from before that cycle's write, and its 5-bit code. Phase-1 cycles form the read slot. A
-lookup goes first, but a retire request is granted once it has been passed over three times
-(``RETIRE_WAIT_MAX``). Each requester holds its request until its done pulse and is not granted
-again while its read is in flight. The read takes three stages (macro access, output register
+lookup goes first. Each requester holds its request until its done pulse and is not granted again
+while its read is in flight, so a retire request passed over in one slot is granted in the next
+(``a_retire_served_next_slot``) while the strobe is regular. The read takes three stages (macro access, output register
 ``rdata_r``, SECDED decode into ``response_r``), so the done pulse comes three cycles after the
 grant. An entry whose age is not below the crossings since reset is returned as unwritten.
 
@@ -169,7 +169,10 @@ Ring-buffer manager
 The ring of a quadrant is two banks of 512 x 64 interleaved on address bit 0, which hold the 54-bit
 hit codeword and ten zero bits. A write is accepted in the cycle the collector presents it unless
 the ring holds 1,024 entries, in which case the hit is dropped and its tag goes to the drop table.
-A read is refused (``o_read_ready`` low) in a cycle whose accepted write goes to the same bank. The
+A read is refused (``o_read_ready`` low) in a cycle whose accepted write goes to the same bank. A
+full flag is kept beside the write pointer, with its next value formed in parallel for a retire
+move and for none, so the ready is a few gates after registers (the full flag, bit 0 of the write
+pointer, the collector's write register and the run flag). The
 engine keeps the read on the port, and because successive writes alternate banks it goes through in
 the next cycle. Only the bank select lies between the macro outputs and ``read_data_r``. Read data
 are valid two cycles after acceptance (``a_read_returns``).
@@ -186,15 +189,22 @@ pointer is at most the occupancy, so it moves neither backward nor past the writ
 ``o_retire_crossing`` holds the crossing of the last move. Until the first move it reads
 ``tag + D + 1``, so that no loss range can leave before retirement has started.
 
-**Drop table.** ``fv_ring_drop_table`` holds four ranges of first and last tag in a triplicated
-register, as the late-loss table does, because one flipped valid bit would lose a drop flag. A
-drop joins the newest range when it lies inside it or one crossing past its last tag, and also
-when no entry is free. In every cycle a range whose last tag is older than ``retire_crossing - D``
-leaves, and a range that stays has its first tag clipped up to that limit. The limit is kept in
-the same register and applied one cycle late, so a range may stay one cycle longer. Before the
-first retire move the ring gives the table a limit two crossings ahead of the current one, which
-is still ahead after a tag step. ``o_ring_low`` is registered from the free-entry count against
-``RING_BUSY_FREE``.
+**Range tables.** The ring's drop ranges and the matcher's late-loss ranges use one module,
+``fv_range_table``. It holds four ranges of first and last tag in a triplicated register, because
+one flipped valid bit would lose a flag. A tag that is already covered, or older than the limit,
+changes nothing. A tag one crossing past the newest range extends it, and with no free entry the
+newest range widens to take it. A range whose last tag is older than the limit
+``retire_crossing - D`` leaves, and a range that stays has its first tag clipped up to the limit.
+To keep the vote, the age compare and the leave and clip logic off one path, the limit is
+registered, compared with the ranges in the next cycle, and leave and clip are applied in the
+cycle after, from compare results held in the same triplicated register. A range therefore
+stays up to two cycles longer, which only over-covers. Compare results are not applied to an entry
+written by a new tag in the same cycle. The input ``i_apply`` says in which cycles leave and clip
+take effect: every cycle for the drop ranges, phase-0 cycles for the late-loss ranges. The
+assertions ``a_leaves_behind_limit`` and ``a_clips_behind_limit`` check that no range leaves or is
+clipped ahead of the limit. Before the first retire move ``o_retire_crossing`` reads
+``tag + D + 1``, so no range leaves. ``o_ring_low`` is registered from the free-entry count
+against ``RING_BUSY_FREE``.
 
 Trigger matcher
 ---------------
@@ -277,9 +287,8 @@ Cycle  Module               Search read, register loaded at the end of the cycle
 4      ``fv_event_fifo``    event FIFO write
 =====  ===================  =====================================================
 
-**Loss tables.** Each quadrant has one triplicated ``fv_loss_table`` fed by the collector's late
-tags. It works like the drop table, with four ranges and the limit ``retire_crossing - D``, but
-clips only in phase-0 cycles. A tag already covered leaves the table unchanged. The engine reads
+**Loss tables.** Each quadrant has one ``fv_range_table`` fed by the collector's late tags, with
+the limit ``retire_crossing - D`` applied in phase-0 cycles. The engine reads
 both tables for its marker two crossings after the window closes (``tables_ready`` in
 ``fv_matcher_pkg``), so that a late tag reported up to three cycles after it became late is already
 entered.
@@ -351,8 +360,9 @@ The clock period is 12.5 ns. We keep the logic between registers short in each u
 * Collector. Merge, stamp extension and the on-time check with encoding each take a stage. The
   index output goes straight into ``rdata_r`` and is decoded in the next stage.
 * Ring. Only the bank select lies between the macro outputs and ``read_data_r``
-  (``fv_ring_manager`` allows for a slow-corner access of 6.5 ns). The drop table registers its
-  leaving limit, which keeps the vote and subtraction of the retire crossing off its ranges.
+  (``fv_ring_manager`` allows for a slow-corner access of 6.5 ns). The range tables register
+  their leaving limit and their compare results, so the vote, the age compare and leave and clip
+  take three cycles. ``o_read_ready`` is formed from registers and the collector's write register.
 * Matcher. Trigger FIFO words are decoded into registers (``entry_r``, ``head_r``) before the
   engines and the framer use them, which keeps the six-port array multiplexer and the decoder off
   their state logic. The head word is registered before its decoder. ``fv_hit_filter`` checks,
@@ -403,8 +413,7 @@ phase, tag, crossings, BCID           triplicated, reset through  ``fv_timing``
                                       the next value
 configuration, search late bound      triplicated, rewritten in   ``fv_config``
                                       every cycle
-drop and late-loss ranges             triplicated                 ``fv_ring_drop_table``,
-                                                                  ``fv_loss_table``
+drop and late-loss ranges             triplicated                 ``fv_range_table``
 stored words                          SECDED                      table below
 command word                          distance-4 code             ``fv_command_decode``
 late reporter book                    none                        ``fv_late_reporter``
@@ -426,7 +435,7 @@ timing                   12         phase, counters (tag, crossings, BCID), comm
                                     calibration slots, five pulse stages in ``fv_trigger_bcid``
 column readout           16         token and bus valid bit of each column
 collector, per quadrant  6          four column FIFO pointer pairs, merge pointer and pipeline
-                                    valid bits, index read stages and retire wait count
+                                    valid bits, index read stages
 ring, per quadrant       7          write pointer, retire pointer, retire crossing, retire request,
                                     retire response, read stages, drop table
 matcher                  26         FIFO pointers, overflow record, four late-loss tables, and per
