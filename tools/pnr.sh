@@ -1,0 +1,48 @@
+#!/usr/bin/env bash
+set -uo pipefail
+
+if [ $# -ne 4 ]; then
+  echo "usage: $0 UNIT FILE_LIST LAYOUT_DIR OUTPUT_DIR" >&2
+  exit 2
+fi
+unit="$1"
+file_list="$2"
+layout_dir="$(realpath "$3")"
+output_dir="$(realpath -m "$4")"
+cores="${PNR_CORES:-3}"
+
+for tool in "${GATESYN:-gatesyn}" "${LAYPNR:-laypnr}"; do
+  command -v "$tool" > /dev/null || { echo "missing tool: $tool"; exit 1; }
+done
+test -d "${FLOW_HOME:-}/platforms/ihp-sg13g2" || { echo "FLOW_HOME does not hold the flow"; exit 1; }
+
+rm -rf "$output_dir"
+mkdir -p "$output_dir"
+start=$(date +%s)
+
+# SYNTHESIS
+# The unit is synthesized as top from the whole file list, against the layout constraints.
+if ! SYNTH_THREADS="$cores" "${GATESYN:-gatesyn}" tools/synth.tcl "$unit" "$file_list" \
+    "$layout_dir/constraints.sdc" "$output_dir/synth" > "$output_dir/synth.log" 2>&1; then
+  echo "$unit: synthesis failed, see $output_dir/synth.log"
+  exit 1
+fi
+
+# LAYOUT
+# laypnr runs the stock flow in place of openroad. Each stage is one make goal, so a failed
+# stage stops the run with its log in the flow folder.
+status=0
+make -f "$FLOW_HOME/Makefile" \
+  DESIGN_CONFIG="$layout_dir/config.mk" \
+  UNIT="$unit" \
+  WORK_HOME="$output_dir/flow" \
+  SYNTH_NETLIST_FILES="$output_dir/synth/$unit.v" \
+  OPENROAD_EXE="$(command -v "${LAYPNR:-laypnr}")" \
+  NUM_CORES="$cores" \
+  finish > "$output_dir/flow.log" 2>&1 || status=$?
+echo "wall_s $(( $(date +%s) - start ))" > "$output_dir/wall.txt"
+if [ $status -ne 0 ]; then
+  echo "$unit: layout flow stopped (exit $status), see $output_dir/flow.log"
+  exit 1
+fi
+echo "$unit: layout flow done in $(( $(date +%s) - start )) s"
