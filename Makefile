@@ -83,6 +83,21 @@ synth: tools-present
 equiv: synth
 	$(call equiv_command,$(TOP),$(SYNTH_LIST),$(BUILD)/synth,$(BUILD)/equiv)
 
+# LAYOUT
+# Each unit is synthesized alone and laid out from the shared settings in syn/layout. The column
+# readout is laid out as one column. The check fails on an unrouted net, a router DRC violation,
+# negative slack at either corner or a missing report.
+include tools/pnr.mk
+PNR_UNITS ?= fv_timing fv_column fv_ring_manager fv_quadrant_collector fv_config \
+  fv_event_builder fv_trigger_matcher
+
+.PHONY: pnr
+pnr: tools-present
+	@for unit in $(PNR_UNITS); do \
+	  $(call pnr_command,$$unit,$(SYNTH_LIST),syn/layout,$(BUILD)/pnr/$$unit) || true; \
+	done
+	syn/layout/check_layout.py $(addprefix $(BUILD)/pnr/,$(PNR_UNITS))
+
 # TESTS
 # A unit test is dv/unit/UNIT/tb_NAME.f, the file list of its sources, testbench last, with top
 # module tb_NAME. It runs under Verilator and again under the four-state simulator. Every run
