@@ -11,7 +11,7 @@ layout_dir="$(realpath "$3")"
 output_dir="$(realpath -m "$4")"
 cores="${PNR_CORES:-3}"
 
-for tool in "${GATESYN:-gatesyn}" "${LAYPNR:-laypnr}"; do
+for tool in "${GATESYN:-gatesyn}" "${LAYPNR:-laypnr}" "${EQCHECK:-eqcheck}"; do
   command -v "$tool" > /dev/null || { echo "missing tool: $tool"; exit 1; }
 done
 test -d "${FLOW_HOME:-}/platforms/ihp-sg13g2" || { echo "FLOW_HOME does not hold the flow"; exit 1; }
@@ -46,3 +46,19 @@ if [ $status -ne 0 ]; then
   exit 1
 fi
 echo "$unit: layout flow done in $(( $(date +%s) - start )) s"
+
+# EQUIVALENCE
+# The routed netlist takes the place of the synthesized one, with the synthesis stages as hints.
+mkdir -p "$output_dir/routed"
+cp "$output_dir/flow/results/ihp-sg13g2/$unit/base/6_final.v" "$output_dir/routed/$unit.v"
+cp -r "$output_dir/synth/stages" "$output_dir/routed/stages"
+status=0
+GATESYN="${GATESYN:-gatesyn}" EQCHECK="${EQCHECK:-eqcheck}" tools/equiv.sh "$unit" "$file_list" \
+  "$output_dir/routed" "$output_dir/equiv" > "$output_dir/equiv.log" 2>&1 || status=$?
+if [ $status -eq 0 ]; then
+  echo "equivalent" > "$output_dir/equivalence.txt"
+else
+  echo "not proved (exit $status)" > "$output_dir/equivalence.txt"
+  echo "$unit: routed netlist not proved equal to the RTL, see $output_dir/equiv.log"
+  exit 1
+fi
