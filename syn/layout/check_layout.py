@@ -82,6 +82,22 @@ def check_unit(unit_dir):
     if row["unrouted"] != 0:
         misses.append(f"{row['unrouted']} unrouted nets")
 
+    drv_keys = ("finish__timing__drv__max_slew", "finish__timing__drv__max_cap",
+                "finish__timing__drv__max_fanout")
+    for key in drv_keys:
+        if key not in finish:
+            raise ValueError(f"{unit}: metric {key} missing")
+    row["drv"] = sum(finish[key] for key in drv_keys)
+    if row["drv"] != 0:
+        misses.append(f"{row['drv']} slew, capacitance or fanout violations")
+
+    equivalence = unit_dir / "equivalence.txt"
+    if not equivalence.is_file():
+        raise ValueError(f"missing report {equivalence}")
+    row["equivalent"] = "yes" if equivalence.read_text().strip() == "equivalent" else "no"
+    if row["equivalent"] != "yes":
+        misses.append("routed netlist not proved equal to the RTL")
+
     for corner in CORNERS:
         for check in ("setup", "hold"):
             key = ("slack", corner, check)
@@ -98,8 +114,8 @@ def main():
     if len(sys.argv) < 2:
         print("usage: check_layout.py UNIT_DIR..", file=sys.stderr)
         return 2
-    columns = ("unit", "cells", "macros", "die", "unrouted", "drc", "setup_slow", "hold_slow",
-               "setup_fast", "hold_fast", "wall_s")
+    columns = ("unit", "cells", "macros", "die", "unrouted", "drc", "drv", "setup_slow", "hold_slow",
+               "setup_fast", "hold_fast", "equivalent", "wall_s")
     print(" ".join(f"{name:>12}" for name in columns))
     failed = 0
     for name in sys.argv[1:]:
