@@ -85,11 +85,11 @@ equiv: synth
 
 # LAYOUT
 # Each unit is synthesized alone and laid out from the shared settings in syn/layout. The column
-# readout is laid out as one column. The check fails on an unrouted net, a router DRC violation,
-# negative slack at either corner or a missing report.
+# readout is laid out whole. The check fails on an unrouted net, a router DRC violation, negative
+# slack at either corner, an unproved routed netlist or a missing report.
 include tools/pnr.mk
-PNR_UNITS ?= fv_timing fv_column fv_ring_manager fv_quadrant_collector fv_config \
-  fv_event_builder fv_trigger_matcher
+PNR_UNITS ?= fv_timing fv_config fv_ring_manager fv_quadrant_collector fv_event_builder \
+  fv_trigger_matcher fv_column_readout
 
 .PHONY: pnr
 pnr: tools-present

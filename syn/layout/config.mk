@@ -43,6 +43,10 @@ else ifeq ($(UNIT),fv_quadrant_collector)
   $(eval $(call use_sram,$(SRAM_1024X16)))
   export DIE_AREA = 0 0 640 640
   export CORE_AREA = 20 20 620 620
+else ifeq ($(UNIT),fv_column_readout)
+  # Its 11,148 port bits need every track along the core edge, not every second one.
+  export CORE_UTILIZATION = 45
+  export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
 else
   export CORE_UTILIZATION = 45
 endif
