@@ -1,4 +1,3 @@
-# Worst slacks per corner and the nets left without wires, after extraction.
 set report_file $::env(REPORTS_DIR)/6_unit_checks.rpt
 set channel [open $report_file w]
 
@@ -31,5 +30,7 @@ foreach name [lrange $unrouted 0 19] {
 
 # DIE
 set die [[ord::get_db_block] getDieArea]
-puts $channel [format "die %.2f %.2f" [ord::dbu_to_microns [$die dx]] [ord::dbu_to_microns [$die dy]]]
+set width [ord::dbu_to_microns [$die dx]]
+set height [ord::dbu_to_microns [$die dy]]
+puts $channel [format "die %.2f %.2f" $width $height]
 close $channel
