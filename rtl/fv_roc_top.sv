@@ -100,6 +100,7 @@ module fv_roc_top
     .i_clk            (i_clk),
     .i_rst_n          (rst_n),
     .i_rst_tmr_n      (rst_tmr_n),
+    .i_release_tmr_n  (release_tmr_n),
     .i_bc_strobe      (i_bc_strobe),
     .i_command        (i_command),
     .i_config         (cfg),
@@ -120,6 +121,7 @@ module fv_roc_top
     .i_clk            (i_clk),
     .i_rst_n          (rst_n),
     .i_rst_tmr_n      (rst_tmr_n),
+    .i_release_tmr_n  (release_tmr_n),
     .i_timebase       (timebase),
     .i_config         (cfg),
     .i_fe_hit         (i_fe_hit),
@@ -239,19 +241,20 @@ module fv_roc_top
 
   // EVENT BUILDER AND FRAMER
   fv_event_builder u_builder (
-    .i_clk         (i_clk),
-    .i_rst_n       (rst_n),
-    .i_rst_tmr_n   (rst_tmr_n),
-    .i_config      (cfg),
-    .i_event_valid (event_valid),
-    .i_event_word  (event_word),
-    .o_event_pop   (event_pop),
-    .i_head        (head),
-    .o_head_pop    (head_pop),
-    .i_link_reset  (link_reset),
-    .o_link_word   (o_link_word),
-    .o_link_valid  (o_link_valid),
-    .o_count_steps (steps_builder)
+    .i_clk           (i_clk),
+    .i_rst_n         (rst_n),
+    .i_rst_tmr_n     (rst_tmr_n),
+    .i_release_tmr_n (release_tmr_n),
+    .i_config        (cfg),
+    .i_event_valid   (event_valid),
+    .i_event_word    (event_word),
+    .o_event_pop     (event_pop),
+    .i_head          (head),
+    .o_head_pop      (head_pop),
+    .i_link_reset    (link_reset),
+    .o_link_word     (o_link_word),
+    .o_link_valid    (o_link_valid),
+    .o_count_steps   (steps_builder)
   );
 
   // COUNTER STEPS

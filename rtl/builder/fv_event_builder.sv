@@ -3,6 +3,7 @@ module fv_event_builder (
     input  logic                                           i_clk,
     input  logic                                           i_rst_n,
     input  logic                  [fv_pkg::TMR_COPIES-1:0] i_rst_tmr_n,
+    input  logic                  [fv_pkg::TMR_COPIES-1:0] i_release_tmr_n,
     // Only the rate field is used here.
     /* verilator lint_off UNUSEDSIGNAL */
     input  fv_pkg::config_t                                i_config,
@@ -45,6 +46,7 @@ module fv_event_builder (
   logic                              frame_sent;
   logic                              framer_mismatch;
   logic                              link_reset;
+  logic                              run;
 
   count_steps_t                      count_steps_r;
   count_steps_t                      count_steps_nxt;
@@ -101,7 +103,13 @@ module fv_event_builder (
   );
 
   // FRAMER
-  assign link_reset = i_link_reset && i_rst_n;
+  fv_run_flag u_run_flag (
+      .i_clk          (i_clk),
+      .i_release_tmr_n(i_release_tmr_n),
+      .o_run          (run)
+  );
+
+  assign link_reset = i_link_reset && run;
 
   fv_framer u_framer (
       .i_clk              (i_clk),

@@ -212,7 +212,9 @@ module fv_column (
   // reads of the column while each row waits
   always_ff @(posedge i_clk) begin
     for (int row = 0; row < ROWS; row++) begin
-      if (!i_rst_n || !request[row] || grant[row]) begin
+      if (!i_rst_n) begin
+        reads_waited_r[row] <= '0;
+      end else if (!request[row] || grant[row]) begin
         reads_waited_r[row] <= '0;
       end else if (read) begin
         reads_waited_r[row] <= reads_waited_r[row] + (ROW_W + 1)'(1);

@@ -3,6 +3,7 @@ module fv_column_readout (
     input logic i_clk,
     input logic i_rst_n,
     input logic [fv_pkg::TMR_COPIES-1:0] i_rst_tmr_n,
+    input logic [fv_pkg::TMR_COPIES-1:0] i_release_tmr_n,
     // The crossing count and most configuration fields belong to other units.
     // verilator lint_off UNUSEDSIGNAL
     input fv_pkg::timebase_t i_timebase,
@@ -27,6 +28,7 @@ module fv_column_readout (
   import fv_pkg::*;
   import fv_column_pkg::*;
 
+  logic                                                      run;
   logic                                                      sample;
   logic                                                      late_check;
   logic [        STAMP_W-1:0]                                stamp;
@@ -52,11 +54,18 @@ module fv_column_readout (
   logic [   COUNT_STEP_W-1:0]                                late_step;
   logic [   COUNT_STEP_W-1:0]                                lost_step;
 
+  // OUT OF RESET
+  fv_run_flag u_run_flag (
+      .i_clk          (i_clk),
+      .i_release_tmr_n(i_release_tmr_n),
+      .o_run          (run)
+  );
+
   // TIME BASE
   // Held hits are checked for lateness in the strobe cycle of every crossing. The check leaves out
   // the reset, which clears every latch at the end of the cycle anyway, to keep the reset tree off
   // the path from the check through the arbiters.
-  assign sample     = i_timebase.phase0 && i_rst_n;
+  assign sample     = i_timebase.phase0 && run;
   assign late_check = i_timebase.phase0;
   assign stamp      = i_timebase.tag[STAMP_W-1:0];
   assign late_age   = STAMP_W'(READOUT_DELAY) + STAMP_W'(i_config.late_bound) + STAMP_W'(1);

@@ -6,6 +6,7 @@ module fv_timing
     input  logic                           i_clk,
     input  logic                           i_rst_n,
     input  logic         [ TMR_COPIES-1:0] i_rst_tmr_n,
+    input  logic         [ TMR_COPIES-1:0] i_release_tmr_n,
     input  logic                           i_bc_strobe,
     input  logic         [  COMMAND_W-1:0] i_command,
     // The unit reads the trigger, calibration and orbit settings only.
@@ -30,6 +31,15 @@ module fv_timing
 
   logic [TMR_REGISTERS-1:0] mismatch;
 
+  // OUT OF RESET
+  logic                     run;
+
+  fv_run_flag u_run_flag (
+      .i_clk          (i_clk),
+      .i_release_tmr_n(i_release_tmr_n),
+      .o_run          (run)
+  );
+
   // PHASE
   // The phase register is reset through its next value, because during reset it follows the
   // strobe. Out of reset a strobe always starts a crossing, so a strobe in a predicted phase-1
@@ -38,8 +48,8 @@ module fv_timing
   logic phase_nxt;
   logic strobe_error;
 
-  assign phase_nxt = i_rst_n ? (!phase_r && !i_bc_strobe) : !i_bc_strobe;
-  assign strobe_error = i_rst_n && (i_bc_strobe != phase_r);
+  assign phase_nxt = run ? (!phase_r && !i_bc_strobe) : !i_bc_strobe;
+  assign strobe_error = run && (i_bc_strobe != phase_r);
 
   fv_tmr_reg #(
       .WIDTH(1)
@@ -164,7 +174,7 @@ module fv_timing
 
   // TIME BASE
   always_comb begin
-    if (!i_rst_n) begin
+    if (!run) begin
       count_nxt.tag = TAG_W'(phase_nxt);
       count_nxt.crossings = CROSSINGS_W'(phase_nxt);
       count_nxt.bcid = BCID_W'(phase_nxt);

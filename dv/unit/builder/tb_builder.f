@@ -1,5 +1,6 @@
 rtl/fv_pkg.sv
 rtl/common/fv_tmr_reg.sv
+rtl/common/fv_run_flag.sv
 rtl/common/fv_ram_flop.sv
 rtl/common/fv_secded_enc.sv
 rtl/common/fv_secded_dec.sv

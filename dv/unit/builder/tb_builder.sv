@@ -16,6 +16,7 @@ module tb_builder;
   logic                           clk;
   logic                           rst_n;
   logic          [TMR_COPIES-1:0] rst_tmr_n;
+  logic          [TMR_COPIES-1:0] release_tmr_n;  // one cycle ahead of rst_tmr_n
   config_t                        cfg;
   logic          [ QUADRANTS-1:0] event_valid;
   event_word_t   [ QUADRANTS-1:0] event_word;
@@ -28,19 +29,20 @@ module tb_builder;
   count_steps_t                   count_steps;
 
   fv_event_builder dut (
-      .i_clk        (clk),
-      .i_rst_n      (rst_n),
-      .i_rst_tmr_n  (rst_tmr_n),
-      .i_config     (cfg),
-      .i_event_valid(event_valid),
-      .i_event_word (event_word),
-      .o_event_pop  (event_pop),
-      .i_head       (head),
-      .o_head_pop   (head_pop),
-      .i_link_reset (link_reset),
-      .o_link_word  (link_word),
-      .o_link_valid (link_valid),
-      .o_count_steps(count_steps)
+      .i_clk          (clk),
+      .i_rst_n        (rst_n),
+      .i_rst_tmr_n    (rst_tmr_n),
+      .i_release_tmr_n(release_tmr_n),
+      .i_config       (cfg),
+      .i_event_valid  (event_valid),
+      .i_event_word   (event_word),
+      .o_event_pop    (event_pop),
+      .i_head         (head),
+      .o_head_pop     (head_pop),
+      .i_link_reset   (link_reset),
+      .o_link_word    (link_word),
+      .o_link_valid   (link_valid),
+      .o_count_steps  (count_steps)
   );
 
   initial clk = 1'b0;
@@ -866,14 +868,19 @@ module tb_builder;
   always @(negedge clk) begin
     trigger_head_t front;
 
+    // The release copies change at once and the reset follows a cycle later, as from the
+    // synchronizer chains.
+    if (rst_n != release_tmr_n[0]) begin
+      rst_n = release_tmr_n[0];
+      if (!rst_n) clear_state();
+    end
     if (reset_request) begin
       reset_request = 1'b0;
-      rst_n = 1'b0;
-      clear_state();
+      release_tmr_n = '0;
     end
     if (release_request) begin
       release_request = 1'b0;
-      rst_n = 1'b1;
+      release_tmr_n   = '1;
     end
     if (rate_change_request) begin
       rate_change_request = 1'b0;
@@ -974,12 +981,13 @@ module tb_builder;
     default_traffic();
     // the rate changes while the link is held in reset
     @(posedge clk);
+    reset_request = 1'b1;
+    @(posedge clk);
     rate_request = rate;
     rate_change_request = 1'b1;
-    reset_request = 1'b1;
-    repeat (4) @(posedge clk);
+    repeat (3) @(posedge clk);
     release_request = 1'b1;
-    @(posedge clk);
+    repeat (2) @(posedge clk);
   endtask
 
   task automatic wait_idle();
@@ -1403,7 +1411,7 @@ module tb_builder;
     add_trigger(1'b0);
     head_queue[0].close_cycle = 0;
     release_request = 1'b1;
-    @(posedge clk);
+    repeat (2) @(posedge clk);
     require(words_written[0] > 0 && rst_n, "no write in the first cycle after reset");
     generate_entries(10, 1'b0);
     end_test();
@@ -1423,6 +1431,7 @@ module tb_builder;
 
   initial begin
     rst_n = 1'b0;
+    release_tmr_n = '0;
     cfg = '0;
     cfg.rate = RATE_1280;
     link_reset = 1'b0;

@@ -50,6 +50,7 @@ module tb_timing;
   logic                           clk = 1'b0;
   logic                           rst_n;
   logic         [ TMR_COPIES-1:0] rst_tmr_n;
+  logic         [ TMR_COPIES-1:0] release_tmr_n;  // one cycle ahead of rst_tmr_n
   logic                           strobe;
   logic         [  COMMAND_W-1:0] command;
   config_t                        cfg;
@@ -68,6 +69,7 @@ module tb_timing;
       .i_clk            (clk),
       .i_rst_n          (rst_n),
       .i_rst_tmr_n      (rst_tmr_n),
+      .i_release_tmr_n  (release_tmr_n),
       .i_bc_strobe      (strobe),
       .i_command        (command),
       .i_config         (cfg),
@@ -544,11 +546,16 @@ module tb_timing;
   task automatic reset_release(input int cycles, input bit first_phase0, input logic [7:0] word);
     @(negedge clk);
     #1;
+    release_tmr_n = '0;
+    drive_inputs();
+    @(negedge clk);
+    #1;
     rst_n = 1'b0;
     rst_tmr_n = '0;
     drive_inputs();
     ticks(cycles);
     while (((cycle + 1) % 2 == longint'(strobe_parity)) != first_phase0) tick();
+    release_tmr_n = ALL_COPIES;
     @(negedge clk);
     #1;
     rst_n = 1'b1;
@@ -898,18 +905,21 @@ module tb_timing;
       cfg.cal_delay = 9'($urandom_range(16, 60));
       cfg.latency = 9'($urandom_range(16, 480));
       ticks($urandom_range(20, 200));
+      release_tmr_n = '0;
       @(negedge clk);
       #1;
       rst_n = 1'b0;
       rst_tmr_n = '0;
       drive_inputs();
       ticks($urandom_range(1, 6));
+      // release with one chain a cycle late, as after an upset in its synchronizer
+      release_tmr_n = ALL_COPIES;
+      if (round % 2 == 1) release_tmr_n[$urandom_range(2)] = 1'b0;
       @(negedge clk);
       #1;
-      // release with one chain a cycle late, as after an upset in its synchronizer
       rst_n = 1'b1;
-      rst_tmr_n = ALL_COPIES;
-      if (round % 2 == 1) rst_tmr_n[$urandom_range(2)] = 1'b0;
+      rst_tmr_n = release_tmr_n;
+      release_tmr_n = ALL_COPIES;
       ignore_tmr_step = 1;
       drive_inputs();
       tick();
@@ -972,6 +982,7 @@ module tb_timing;
     set_defaults();
     rst_n = 1'b0;
     rst_tmr_n = '0;
+    release_tmr_n = '0;
     strobe = 1'b0;
     command = IDLE_WORD;
     hit_count_valid = 1'b0;
