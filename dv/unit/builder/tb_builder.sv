@@ -12,6 +12,12 @@ module tb_builder;
   localparam int HEADER_LATENCY_LIMIT = 64;
   localparam int SLOT_MODULUS = 1 << TRIGGER_SLOT_W;
 
+  // A scenario may run for BUDGET_BASE_CYCLES plus BUDGET_FRAME_CYCLES for each frame it adds.
+  // That covers the slowest rate, the slowest writes and the longest waits of every scenario with
+  // a margin, so a run that passes it has stopped making progress.
+  localparam longint BUDGET_BASE_CYCLES = 20_000;
+  localparam longint BUDGET_FRAME_CYCLES = 1_000;
+
   // DUT SIGNALS
   logic                           clk;
   logic                           rst_n;
@@ -213,6 +219,10 @@ module tb_builder;
   logic [EVENT_WORD_W-1:0] hold_flipped_word;
   int dut_steps[COUNTERS];
 
+  // cycle watchdog
+  longint test_start_cycle;
+  longint cycle_budget;
+
   // parser
   typedef enum int {
     PARSE_BETWEEN,
@@ -316,6 +326,8 @@ module tb_builder;
     entry.frames_left = frames;
     entry.id = next_head_id;
     head_queue.push_back(entry);
+    if (frames > 1) cycle_budget += BUDGET_FRAME_CYCLES * longint'(frames);
+    else cycle_budget += BUDGET_FRAME_CYCLES;
     next_slot = (next_slot + 1) % SLOT_MODULUS;
     next_head_id++;
   endfunction
@@ -732,6 +744,11 @@ module tb_builder;
 
   always @(posedge clk) begin
     cycle++;
+    if (cycle - test_start_cycle > cycle_budget) begin
+      $display("[%0d] %s: ERROR cycle budget of %0d used up with %0d frames and %0d heads waiting",
+               cycle, test_name, cycle_budget, expected_queue.size(), head_queue.size());
+      $fatal(1, "cycle watchdog");
+    end
     if (!rst_n) begin
       reset_cycles++;
       if (reset_cycles > 1 && (link_valid !== 1'b0 || link_word !== WORD_IDLE)) begin
@@ -978,6 +995,8 @@ module tb_builder;
   task automatic begin_test(input string name, input logic [RATE_W-1:0] rate);
     test_name = name;
     errors = 0;
+    test_start_cycle = cycle;
+    cycle_budget = BUDGET_BASE_CYCLES;
     default_traffic();
     // the rate changes while the link is held in reset
     @(posedge clk);
@@ -1071,9 +1090,10 @@ module tb_builder;
     if (errors == 0) tests_passed++;
     else tests_failed++;
     $display(
-        "%s: %s, frames %0d, resent %0d, fills %0d, corrected %0d, uncorrectable %0d, mismatches %0d",
+        "%s: %s, frames %0d, resent %0d, fills %0d, corrected %0d, uncorrectable %0d, mismatches %0d, cycles %0d of %0d",
         test_name, errors == 0 ? "pass" : "FAIL", frames_received, resent_frames, fills_seen,
-        model_corrected, model_uncorrectable, model_mismatch);
+        model_corrected, model_uncorrectable, model_mismatch, cycle - test_start_cycle,
+        cycle_budget);
   endtask
 
   function automatic void require(input bit condition, input string message);
@@ -1454,6 +1474,8 @@ module tb_builder;
     release_request = 1'b0;
     link_reset_request = 1'b0;
     upset_request = 1'b0;
+    test_start_cycle = 0;
+    cycle_budget = BUDGET_BASE_CYCLES;
     hold_flip_request = 0;
     hold_flip_late = 1'b0;
     rate_change_request = 1'b0;
