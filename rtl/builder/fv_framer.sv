@@ -348,6 +348,13 @@ module fv_framer (
         default: begin
           control_nxt.state = FRAME_SYNC;
           control_nxt.burst = '0;
+
+          // The code may have hidden a frame in progress, so a held head is sent again flagged.
+          control_nxt.hit_word = HIT_FIRST;
+          if (control_r.head != HEAD_NONE) begin
+            control_nxt.resend = 1'b1;
+            o_reader_drain     = (control_r.head == HEAD_TRIGGER);
+          end
         end
       endcase
     end
@@ -431,14 +438,17 @@ module fv_framer (
 `ifndef SYNTHESIS
   logic frame_open_r;
   logic header_sent;
+  logic state_recovered;
 
   // Independent record of frame boundaries as seen on the link
   assign header_sent = slot_load && !i_link_reset && (control_r.state == FRAME_IDLE) && frame_ready;
+  assign state_recovered = slot_load && !(control_r.state inside {FRAME_SYNC, FRAME_IDLE,
+      FRAME_HEADER_1, FRAME_HEADER_2, FRAME_BODY, FRAME_TRAILER_1, FRAME_TRAILER_2});
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       frame_open_r <= 1'b0;
-    end else if (i_link_reset || frame_done) begin
+    end else if (i_link_reset || frame_done || state_recovered) begin
       frame_open_r <= 1'b0;
     end else if (header_sent) begin
       frame_open_r <= 1'b1;

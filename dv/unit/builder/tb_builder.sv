@@ -11,6 +11,8 @@ module tb_builder;
   localparam int TEST_TIMEOUT = 400_000;
   localparam int HEADER_LATENCY_LIMIT = 64;
   localparam int SLOT_MODULUS = 1 << TRIGGER_SLOT_W;
+  localparam int FRAME_STATE_W = 3;
+  localparam logic [FRAME_STATE_W-1:0] FRAME_STATE_UNUSED = 3'd7;
 
   // A scenario may run for BUDGET_BASE_CYCLES plus BUDGET_FRAME_CYCLES for each frame it adds.
   // That covers the slowest rate, the slowest writes and the longest waits of every scenario with
@@ -191,10 +193,17 @@ module tb_builder;
   bit check_gaps;  // every slot gap equals the configured rate
 
   // driver requests
+  typedef enum int {
+    STATE_UPSET_NONE,
+    STATE_UPSET_IDLE,  // with no head shown and the link idle
+    STATE_UPSET_FRAME  // in a frame body
+  } state_upset_e;
+
   bit reset_request;
   bit release_request;
   bit link_reset_request;
   bit upset_request;
+  state_upset_e state_upset_request;
   int hold_flip_request;  // bits to flip in the next held hit
   bit hold_flip_late;  // flip it after its first word
   logic [RATE_W-1:0] rate_request;
@@ -218,6 +227,10 @@ module tb_builder;
   logic [LINK_W-1:0] last_trailer_status;
   logic [EVENT_WORD_W-1:0] hold_flipped_word;
   int dut_steps[COUNTERS];
+  int state_upsets;
+  int recoveries_seen;
+  int recovery_stage;  // 1 until the next edge, 2 until the next word
+  bit assertions_resume;
 
   // cycle watchdog
   longint test_start_cycle;
@@ -654,6 +667,22 @@ module tb_builder;
     end
     last_valid_cycle = cycle;
 
+    // The slot that leaves an unused state code repeats the last word and starts a sync burst.
+    // It cuts a frame in progress as a link reset does.
+    if (recovery_stage == 2) begin
+      recovery_stage = 0;
+      recoveries_seen++;
+      assertions_resume = 1'b1;
+      if (parse_state != PARSE_BETWEEN) begin
+        aborted_frames++;
+        if (expected_queue.size() == 0) error("frame cut with none expected");
+        else expected_queue[0].resend = 1'b1;
+        parse_state = PARSE_BETWEEN;
+      end
+      sync_remaining = SYNC_BURST;
+      return;
+    end
+
     case (parse_state)
       PARSE_BETWEEN: begin
         if (sync_remaining > 0) begin
@@ -763,6 +792,7 @@ module tb_builder;
 
       if (link_word !== previous_word && !link_valid) error("link word changed outside a slot");
       if (link_valid) parse_word(link_word);
+      if (recovery_stage == 1) recovery_stage = 2;
 
       if (latency_armed && latency_start < 0 && head.valid && head.closed) latency_start = cycle;
 
@@ -830,6 +860,9 @@ module tb_builder;
     hold_doubles = 0;
     hold_late = 0;
     hold_flipped_word = '0;
+    state_upsets = 0;
+    recoveries_seen = 0;
+    recovery_stage = 0;
     expired_head_frames = 0;
     last_trailer_status = '0;
   endfunction
@@ -859,6 +892,22 @@ module tb_builder;
       end
     endcase
     upsets_injected++;
+  endtask
+
+  // Put the framer state into its unused code by writing two copies, which the vote cannot mend.
+  // The framer assertions hold only for legal codes, so they pause until the link has recovered.
+  task automatic inject_state_upset();
+    int top;
+    int spared;
+    top = $bits(dut.u_framer.u_control.copy_r[0]) - 1;
+    spared = below(TMR_COPIES);
+    $assertoff(0, dut.u_framer);
+    for (int k = 0; k < TMR_COPIES; k++) begin
+      if (k != spared) dut.u_framer.u_control.copy_r[k][top-:FRAME_STATE_W] = FRAME_STATE_UNUSED;
+    end
+    upsets_injected++;
+    state_upsets++;
+    recovery_stage = 1;
   endtask
 
   // Flip bits of the hit held for the link.
@@ -948,6 +997,20 @@ module tb_builder;
     if (upset_request) begin
       upset_request = 1'b0;
       inject_upset();
+    end
+
+    if (assertions_resume) begin
+      assertions_resume = 1'b0;
+      $asserton(0, dut.u_framer);
+    end
+
+    if (rst_n && !link_reset && recovery_stage == 0 && (
+        (state_upset_request == STATE_UPSET_IDLE && parse_state == PARSE_BETWEEN
+         && sync_remaining == 0 && head_queue.size() == 0 && expected_queue.size() == 0)
+        || (state_upset_request == STATE_UPSET_FRAME && parse_state inside {PARSE_BODY, PARSE_HIT})))
+    begin
+      state_upset_request = STATE_UPSET_NONE;
+      inject_state_upset();
     end
 
     // a hit not flipped before, either not started or with its first word sent
@@ -1449,6 +1512,28 @@ module tb_builder;
     end_test();
   endtask
 
+  // Two copies of the framer state are set to the unused code, between frames with nothing held
+  // and in mid-frame. Either way the link must send a full sync burst, and a frame cut by it is
+  // sent again flagged, before the later frames in their order.
+  task automatic test_unused_state(input logic [RATE_W-1:0] rate);
+    begin_test($sformatf("unused_state_rate%0d", rate), rate);
+    max_hits = 6;
+    write_percent = 30;
+    for (int i = 0; i < 8; i++) begin
+      state_upset_request = (i % 2 == 0) ? STATE_UPSET_FRAME : STATE_UPSET_IDLE;
+      if (state_upset_request == STATE_UPSET_FRAME) generate_entries(2 + below(4), 1'b0);
+      while (state_upset_request != STATE_UPSET_NONE || recovery_stage != 0) @(posedge clk);
+      wait_idle();
+      generate_entries(below(3), 1'b0);
+    end
+    wait_idle();
+    require(state_upsets == 8 && recoveries_seen == 8, $sformatf(
+            "%0d state upsets, %0d recoveries seen", state_upsets, recoveries_seen));
+    require(aborted_frames == 4 && resent_frames == 4, $sformatf(
+            "%0d frames cut, %0d resent, expected 4", aborted_frames, resent_frames));
+    end_test();
+  endtask
+
   initial begin
     rst_n = 1'b0;
     release_tmr_n = '0;
@@ -1474,6 +1559,8 @@ module tb_builder;
     release_request = 1'b0;
     link_reset_request = 1'b0;
     upset_request = 1'b0;
+    state_upset_request = STATE_UPSET_NONE;
+    assertions_resume = 1'b0;
     test_start_cycle = 0;
     cycle_budget = BUDGET_BASE_CYCLES;
     hold_flip_request = 0;
@@ -1511,6 +1598,9 @@ module tb_builder;
     test_head_lag();
     test_reset_mid_frame();
     test_upsets();
+    test_unused_state(2'd2);
+    test_unused_state(2'd1);
+    test_unused_state(2'd0);
 
     $display("%0d passed, %0d failed", tests_passed, tests_failed);
     if (tests_failed != 0) $fatal(1);
