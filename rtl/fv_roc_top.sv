@@ -306,4 +306,135 @@ module fv_roc_top
 
   assign o_busy = busy;
 
+  // ASSERTIONS
+`ifndef SYNTHESIS
+  // Link frames are followed on the words themselves, because the rate in force may change only
+  // between frames. The rate of a slot is LINK_RATE while the link is between frames and the rate
+  // of the frame otherwise, and the next slot comes one period of that rate later.
+  typedef enum logic [2:0] {
+    LINK_BETWEEN,
+    LINK_HEADER,
+    LINK_BODY,
+    LINK_HIT,
+    LINK_TRAILER
+  } link_part_e;
+
+  link_part_e              link_part_r;
+  link_part_e              link_part_nxt;
+  logic       [       1:0] words_left_r;  // words still to come in a header, hit or trailer
+  logic       [       1:0] words_left_nxt;
+  logic       [RATE_W-1:0] frame_rate_r;
+  logic       [RATE_W-1:0] frame_rate;
+  logic       [RATE_W-1:0] slot_rate;
+  logic       [RATE_W-1:0] slot_rate_r;
+  logic       [       2:0] word_gap_r;  // cycles since the last word, saturating
+  logic       [       2:0] expected_gap_r;
+  logic                    word_seen_r;
+
+  function automatic logic [2:0] slot_period(input logic [RATE_W-1:0] rate);
+    case (rate)
+      RATE_320: return 3'd4;
+      RATE_640: return 3'd2;
+      default:  return 3'd1;
+    endcase
+  endfunction
+
+  always_comb begin
+    link_part_nxt  = link_part_r;
+    words_left_nxt = words_left_r;
+    if (o_link_valid) begin
+      case (link_part_r)
+        LINK_BETWEEN: begin
+          if (o_link_word[15:12] == MARKER_HEADER) begin
+            link_part_nxt  = LINK_HEADER;
+            words_left_nxt = 2'd2;
+          end
+        end
+        LINK_BODY: begin
+          if (o_link_word[15]) begin
+            link_part_nxt  = LINK_HIT;
+            words_left_nxt = 2'd2;
+          end else if (o_link_word[15:12] == MARKER_TRAILER) begin
+            link_part_nxt  = LINK_TRAILER;
+            words_left_nxt = 2'd2;
+          end
+        end
+        default: begin
+          words_left_nxt = words_left_r - 2'd1;
+          if (words_left_r == 2'd1) begin
+            link_part_nxt = (link_part_r == LINK_TRAILER) ? LINK_BETWEEN : LINK_BODY;
+          end
+        end
+      endcase
+    end
+  end
+
+  // A word shown now left in the slot before, which set the rate of the frame it belongs to.
+  assign frame_rate = o_link_valid ? slot_rate_r : frame_rate_r;
+  assign slot_rate  = (link_part_nxt == LINK_BETWEEN) ? cfg.rate : frame_rate;
+
+  always_ff @(posedge i_clk) begin
+    if (!rst_n) begin
+      link_part_r    <= LINK_BETWEEN;
+      words_left_r   <= '0;
+      frame_rate_r   <= RATE_1280;
+      slot_rate_r    <= RATE_1280;
+      word_gap_r     <= '0;
+      expected_gap_r <= '0;
+      word_seen_r    <= 1'b0;
+    end else begin
+      link_part_r  <= link_reset ? LINK_BETWEEN : link_part_nxt;
+      words_left_r <= words_left_nxt;
+      frame_rate_r <= frame_rate;
+      slot_rate_r  <= slot_rate;
+      if (o_link_valid) begin
+        word_gap_r     <= 3'd1;
+        expected_gap_r <= slot_period(slot_rate_r);
+        word_seen_r    <= 1'b1;
+      end else if (word_gap_r != '1) begin
+        word_gap_r <= word_gap_r + 3'd1;
+      end
+    end
+  end
+
+  a_link_slot_pacing :
+  assert property (@(posedge i_clk) disable iff (!rst_n)
+      word_seen_r |-> (o_link_valid == (word_gap_r == expected_gap_r)));
+
+  a_link_word_in_slot :
+  assert property (@(posedge i_clk) disable iff (!rst_n) $changed(o_link_word) |-> o_link_valid);
+
+  // Busy is registered in the trigger FIFO, and the ring's low flag is registered before it.
+  logic                 triggers_high;
+  logic [QUADRANTS-1:0] ring_short;
+  logic                 ring_any_short;
+
+  assign triggers_high = int'(u_matcher.u_fifo.occupancy) >= BUSY_OCCUPANCY;
+
+  for (genvar quadrant = 0; quadrant < QUADRANTS; quadrant++) begin : g_ring_space
+    assign ring_short[quadrant] = (RING_PTR_W'(RING_DEPTH) -
+        (write_pointer[quadrant] - retire_pointer[quadrant])) < cfg.ring_busy_free;
+  end
+
+  assign ring_any_short = ring_short != '0;
+
+  a_busy_on_triggers :
+  assert property (@(posedge i_clk) disable iff (!rst_n) triggers_high |=> o_busy);
+
+  a_busy_on_ring_space :
+  assert property (@(posedge i_clk) disable iff (!rst_n) ring_any_short |-> ##2 o_busy);
+
+  a_busy_with_reason :
+  assert property (@(posedge i_clk) disable iff (!rst_n) o_busy |-> $past(
+      triggers_high
+  ) || $past(
+      ring_any_short, 2
+  ));
+
+  // Outputs take their reset values at the first edge of the internal reset.
+  a_outputs_quiet_in_reset :
+  assert property (@(posedge i_clk) !rst_n |=> (!o_link_valid && (o_link_word == WORD_IDLE) &&
+      (o_inject == '0) && !o_busy && !o_sda_oe));
+`endif
+
 endmodule
