@@ -52,13 +52,15 @@ module fv_event_reader (
 
   control_t                         control_r;
   control_t                         control_nxt;
-  event_word_t                      entry;
   logic                             present;
   event_word_t                      hit_r  /* verilator public_flat_rw */;
   logic        [  EVENT_CODE_W-1:0] hit_code;
   logic        [        LINK_W-1:0] status_r;
   logic        [        LINK_W-1:0] status_nxt;
 
+  event_data_t [     QUADRANTS-1:0] head_data;
+  logic        [     QUADRANTS-1:0] head_corrected;
+  logic        [     QUADRANTS-1:0] head_uncorrectable;
   event_data_t                      data;
   logic                             corrected;
   logic                             uncorrectable;
@@ -73,28 +75,34 @@ module fv_event_reader (
   logic                             end_quadrant;
   logic                             marker_flagged;
 
+  // CHECK
+  // Every FIFO head has its own decoder, which starts at the head register. Only the results wait
+  // for the voted quadrant select, which keeps the pop decision within the cycle.
+  for (genvar q = 0; q < QUADRANTS; q++) begin : g_check
+    fv_secded_dec #(
+        .DATA_W(EVENT_DATA_W)
+    ) u_check (
+        .i_data         (i_head[q].data),
+        .i_code         (i_head[q].code),
+        .o_data         (head_data[q]),
+        .o_corrected    (head_corrected[q]),
+        .o_uncorrectable(head_uncorrectable[q])
+    );
+  end
+
   // OLDEST ENTRY OF THE QUADRANT
   // An entry leaves its FIFO only when the decision below consumes it, so an end marker of a
   // later trigger can stay in place.
-  assign entry   = i_head[control_r.quadrant];
-  assign present = (control_r.state == READER_READ) && !i_empty[control_r.quadrant];
+  assign data           = head_data[control_r.quadrant];
+  assign corrected      = head_corrected[control_r.quadrant];
+  assign uncorrectable  = head_uncorrectable[control_r.quadrant];
+  assign present        = (control_r.state == READER_READ) && !i_empty[control_r.quadrant];
 
-  // CHECK
-  fv_secded_dec #(
-      .DATA_W(EVENT_DATA_W)
-  ) u_check (
-      .i_data         (entry.data),
-      .i_code         (entry.code),
-      .o_data         (data),
-      .o_corrected    (corrected),
-      .o_uncorrectable(uncorrectable)
-  );
-
-  assign marker = end_marker_t'(data.payload);
+  assign marker         = end_marker_t'(data.payload);
   // Slots count modulo 32, so an offset in the upper half is taken as an older marker.
-  assign slot_offset = marker.slot - control_r.slot;
+  assign slot_offset    = marker.slot - control_r.slot;
   assign marker_flagged = |marker.status;
-  assign hit_space = !control_r.hit_valid || i_hit_take;
+  assign hit_space      = !control_r.hit_valid || i_hit_take;
 
   // DECIDE
   always_comb begin
