@@ -11,11 +11,20 @@ module tb_builder;
   localparam int TEST_TIMEOUT = 400_000;
   localparam int HEADER_LATENCY_LIMIT = 64;
   localparam int SLOT_MODULUS = 1 << TRIGGER_SLOT_W;
+  localparam int FRAME_STATE_W = 3;
+  localparam logic [FRAME_STATE_W-1:0] FRAME_STATE_UNUSED = 3'd7;
+
+  // A scenario may run for BUDGET_BASE_CYCLES plus BUDGET_FRAME_CYCLES for each frame it adds.
+  // That covers the slowest rate, the slowest writes and the longest waits of every scenario with
+  // a margin, so a run that passes it has stopped making progress.
+  localparam longint BUDGET_BASE_CYCLES = 20_000;
+  localparam longint BUDGET_FRAME_CYCLES = 1_000;
 
   // DUT SIGNALS
   logic                           clk;
   logic                           rst_n;
   logic          [TMR_COPIES-1:0] rst_tmr_n;
+  logic          [TMR_COPIES-1:0] release_tmr_n;  // one cycle ahead of rst_tmr_n
   config_t                        cfg;
   logic          [ QUADRANTS-1:0] event_valid;
   event_word_t   [ QUADRANTS-1:0] event_word;
@@ -28,19 +37,20 @@ module tb_builder;
   count_steps_t                   count_steps;
 
   fv_event_builder dut (
-      .i_clk        (clk),
-      .i_rst_n      (rst_n),
-      .i_rst_tmr_n  (rst_tmr_n),
-      .i_config     (cfg),
-      .i_event_valid(event_valid),
-      .i_event_word (event_word),
-      .o_event_pop  (event_pop),
-      .i_head       (head),
-      .o_head_pop   (head_pop),
-      .i_link_reset (link_reset),
-      .o_link_word  (link_word),
-      .o_link_valid (link_valid),
-      .o_count_steps(count_steps)
+      .i_clk          (clk),
+      .i_rst_n        (rst_n),
+      .i_rst_tmr_n    (rst_tmr_n),
+      .i_release_tmr_n(release_tmr_n),
+      .i_config       (cfg),
+      .i_event_valid  (event_valid),
+      .i_event_word   (event_word),
+      .o_event_pop    (event_pop),
+      .i_head         (head),
+      .o_head_pop     (head_pop),
+      .i_link_reset   (link_reset),
+      .o_link_word    (link_word),
+      .o_link_valid   (link_valid),
+      .o_count_steps  (count_steps)
   );
 
   initial clk = 1'b0;
@@ -183,10 +193,17 @@ module tb_builder;
   bit check_gaps;  // every slot gap equals the configured rate
 
   // driver requests
+  typedef enum int {
+    STATE_UPSET_NONE,
+    STATE_UPSET_IDLE,  // with no head shown and the link idle
+    STATE_UPSET_FRAME  // in a frame body
+  } state_upset_e;
+
   bit reset_request;
   bit release_request;
   bit link_reset_request;
   bit upset_request;
+  state_upset_e state_upset_request;
   int hold_flip_request;  // bits to flip in the next held hit
   bit hold_flip_late;  // flip it after its first word
   logic [RATE_W-1:0] rate_request;
@@ -210,6 +227,14 @@ module tb_builder;
   logic [LINK_W-1:0] last_trailer_status;
   logic [EVENT_WORD_W-1:0] hold_flipped_word;
   int dut_steps[COUNTERS];
+  int state_upsets;
+  int recoveries_seen;
+  int recovery_stage;  // 1 until the next edge, 2 until the next word
+  bit assertions_resume;
+
+  // cycle watchdog
+  longint test_start_cycle;
+  longint cycle_budget;
 
   // parser
   typedef enum int {
@@ -314,6 +339,8 @@ module tb_builder;
     entry.frames_left = frames;
     entry.id = next_head_id;
     head_queue.push_back(entry);
+    if (frames > 1) cycle_budget += BUDGET_FRAME_CYCLES * longint'(frames);
+    else cycle_budget += BUDGET_FRAME_CYCLES;
     next_slot = (next_slot + 1) % SLOT_MODULUS;
     next_head_id++;
   endfunction
@@ -640,6 +667,22 @@ module tb_builder;
     end
     last_valid_cycle = cycle;
 
+    // The slot that leaves an unused state code repeats the last word and starts a sync burst.
+    // It cuts a frame in progress as a link reset does.
+    if (recovery_stage == 2) begin
+      recovery_stage = 0;
+      recoveries_seen++;
+      assertions_resume = 1'b1;
+      if (parse_state != PARSE_BETWEEN) begin
+        aborted_frames++;
+        if (expected_queue.size() == 0) error("frame cut with none expected");
+        else expected_queue[0].resend = 1'b1;
+        parse_state = PARSE_BETWEEN;
+      end
+      sync_remaining = SYNC_BURST;
+      return;
+    end
+
     case (parse_state)
       PARSE_BETWEEN: begin
         if (sync_remaining > 0) begin
@@ -730,6 +773,11 @@ module tb_builder;
 
   always @(posedge clk) begin
     cycle++;
+    if (cycle - test_start_cycle > cycle_budget) begin
+      $display("[%0d] %s: ERROR cycle budget of %0d used up with %0d frames and %0d heads waiting",
+               cycle, test_name, cycle_budget, expected_queue.size(), head_queue.size());
+      $fatal(1, "cycle watchdog");
+    end
     if (!rst_n) begin
       reset_cycles++;
       if (reset_cycles > 1 && (link_valid !== 1'b0 || link_word !== WORD_IDLE)) begin
@@ -744,6 +792,7 @@ module tb_builder;
 
       if (link_word !== previous_word && !link_valid) error("link word changed outside a slot");
       if (link_valid) parse_word(link_word);
+      if (recovery_stage == 1) recovery_stage = 2;
 
       if (latency_armed && latency_start < 0 && head.valid && head.closed) latency_start = cycle;
 
@@ -811,6 +860,9 @@ module tb_builder;
     hold_doubles = 0;
     hold_late = 0;
     hold_flipped_word = '0;
+    state_upsets = 0;
+    recoveries_seen = 0;
+    recovery_stage = 0;
     expired_head_frames = 0;
     last_trailer_status = '0;
   endfunction
@@ -842,6 +894,22 @@ module tb_builder;
     upsets_injected++;
   endtask
 
+  // Put the framer state into its unused code by writing two copies, which the vote cannot mend.
+  // The framer assertions hold only for legal codes, so they pause until the link has recovered.
+  task automatic inject_state_upset();
+    int top;
+    int spared;
+    top = $bits(dut.u_framer.u_control.copy_r[0]) - 1;
+    spared = below(TMR_COPIES);
+    $assertoff(0, dut.u_framer);
+    for (int k = 0; k < TMR_COPIES; k++) begin
+      if (k != spared) dut.u_framer.u_control.copy_r[k][top-:FRAME_STATE_W] = FRAME_STATE_UNUSED;
+    end
+    upsets_injected++;
+    state_upsets++;
+    recovery_stage = 1;
+  endtask
+
   // Flip bits of the hit held for the link.
   task automatic inject_hold_flips(input int flips, input bit late);
     tb_hold_fault_t fault;
@@ -866,14 +934,19 @@ module tb_builder;
   always @(negedge clk) begin
     trigger_head_t front;
 
+    // The release copies change at once and the reset follows a cycle later, as from the
+    // synchronizer chains.
+    if (rst_n != release_tmr_n[0]) begin
+      rst_n = release_tmr_n[0];
+      if (!rst_n) clear_state();
+    end
     if (reset_request) begin
       reset_request = 1'b0;
-      rst_n = 1'b0;
-      clear_state();
+      release_tmr_n = '0;
     end
     if (release_request) begin
       release_request = 1'b0;
-      rst_n = 1'b1;
+      release_tmr_n   = '1;
     end
     if (rate_change_request) begin
       rate_change_request = 1'b0;
@@ -926,6 +999,20 @@ module tb_builder;
       inject_upset();
     end
 
+    if (assertions_resume) begin
+      assertions_resume = 1'b0;
+      $asserton(0, dut.u_framer);
+    end
+
+    if (rst_n && !link_reset && recovery_stage == 0 && (
+        (state_upset_request == STATE_UPSET_IDLE && parse_state == PARSE_BETWEEN
+         && sync_remaining == 0 && head_queue.size() == 0 && expected_queue.size() == 0)
+        || (state_upset_request == STATE_UPSET_FRAME && parse_state inside {PARSE_BODY, PARSE_HIT})))
+    begin
+      state_upset_request = STATE_UPSET_NONE;
+      inject_state_upset();
+    end
+
     // a hit not flipped before, either not started or with its first word sent
     if (hold_flip_request > 0 && rst_n && !link_reset && dut.u_reader.control_r.hit_valid
         && dut.u_framer.control_r.hit_word == (hold_flip_late ? 2'd1 : 2'd0)
@@ -971,15 +1058,18 @@ module tb_builder;
   task automatic begin_test(input string name, input logic [RATE_W-1:0] rate);
     test_name = name;
     errors = 0;
+    test_start_cycle = cycle;
+    cycle_budget = BUDGET_BASE_CYCLES;
     default_traffic();
     // the rate changes while the link is held in reset
     @(posedge clk);
+    reset_request = 1'b1;
+    @(posedge clk);
     rate_request = rate;
     rate_change_request = 1'b1;
-    reset_request = 1'b1;
-    repeat (4) @(posedge clk);
+    repeat (3) @(posedge clk);
     release_request = 1'b1;
-    @(posedge clk);
+    repeat (2) @(posedge clk);
   endtask
 
   task automatic wait_idle();
@@ -1063,9 +1153,10 @@ module tb_builder;
     if (errors == 0) tests_passed++;
     else tests_failed++;
     $display(
-        "%s: %s, frames %0d, resent %0d, fills %0d, corrected %0d, uncorrectable %0d, mismatches %0d",
+        "%s: %s, frames %0d, resent %0d, fills %0d, corrected %0d, uncorrectable %0d, mismatches %0d, cycles %0d of %0d",
         test_name, errors == 0 ? "pass" : "FAIL", frames_received, resent_frames, fills_seen,
-        model_corrected, model_uncorrectable, model_mismatch);
+        model_corrected, model_uncorrectable, model_mismatch, cycle - test_start_cycle,
+        cycle_budget);
   endtask
 
   function automatic void require(input bit condition, input string message);
@@ -1403,7 +1494,7 @@ module tb_builder;
     add_trigger(1'b0);
     head_queue[0].close_cycle = 0;
     release_request = 1'b1;
-    @(posedge clk);
+    repeat (2) @(posedge clk);
     require(words_written[0] > 0 && rst_n, "no write in the first cycle after reset");
     generate_entries(10, 1'b0);
     end_test();
@@ -1421,8 +1512,31 @@ module tb_builder;
     end_test();
   endtask
 
+  // Two copies of the framer state are set to the unused code, between frames with nothing held
+  // and in mid-frame. Either way the link must send a full sync burst, and a frame cut by it is
+  // sent again flagged, before the later frames in their order.
+  task automatic test_unused_state(input logic [RATE_W-1:0] rate);
+    begin_test($sformatf("unused_state_rate%0d", rate), rate);
+    max_hits = 6;
+    write_percent = 30;
+    for (int i = 0; i < 8; i++) begin
+      state_upset_request = (i % 2 == 0) ? STATE_UPSET_FRAME : STATE_UPSET_IDLE;
+      if (state_upset_request == STATE_UPSET_FRAME) generate_entries(2 + below(4), 1'b0);
+      while (state_upset_request != STATE_UPSET_NONE || recovery_stage != 0) @(posedge clk);
+      wait_idle();
+      generate_entries(below(3), 1'b0);
+    end
+    wait_idle();
+    require(state_upsets == 8 && recoveries_seen == 8, $sformatf(
+            "%0d state upsets, %0d recoveries seen", state_upsets, recoveries_seen));
+    require(aborted_frames == 4 && resent_frames == 4, $sformatf(
+            "%0d frames cut, %0d resent, expected 4", aborted_frames, resent_frames));
+    end_test();
+  endtask
+
   initial begin
     rst_n = 1'b0;
+    release_tmr_n = '0;
     cfg = '0;
     cfg.rate = RATE_1280;
     link_reset = 1'b0;
@@ -1445,6 +1559,10 @@ module tb_builder;
     release_request = 1'b0;
     link_reset_request = 1'b0;
     upset_request = 1'b0;
+    state_upset_request = STATE_UPSET_NONE;
+    assertions_resume = 1'b0;
+    test_start_cycle = 0;
+    cycle_budget = BUDGET_BASE_CYCLES;
     hold_flip_request = 0;
     hold_flip_late = 1'b0;
     rate_change_request = 1'b0;
@@ -1480,6 +1598,9 @@ module tb_builder;
     test_head_lag();
     test_reset_mid_frame();
     test_upsets();
+    test_unused_state(2'd2);
+    test_unused_state(2'd1);
+    test_unused_state(2'd0);
 
     $display("%0d passed, %0d failed", tests_passed, tests_failed);
     if (tests_failed != 0) $fatal(1);
