@@ -86,6 +86,7 @@ module tb_collector;
       .i_clk            (clk),
       .i_rst_n          (rst_n),
       .i_rst_tmr_n      (rst_tmr_n),
+      .i_release_tmr_n  (release_tmr_n),
       .i_timebase       (timebase),
       .i_config         (configuration),
       .i_fe_hit         (fe_hit),
