@@ -301,8 +301,9 @@ pointers. It drops a write into a full FIFO to keep its pointers consistent, and
 reports it, since the engine credits rule it out.
 
 ``fv_event_reader`` reads one event from quadrant 0 to 3. Each FIFO keeps its oldest word in
-``head_r``, and the reader decodes that word and decides in the same cycle whether it leaves, so it
-can take one word per cycle. A hit is encoded again and held in ``hit_r`` as a 55-bit event word
+``head_r``. The reader has one decoder per FIFO head and selects the decoded word of the quadrant
+it reads, which keeps the quadrant select off the pop path. It decides in the same cycle whether
+the word leaves, so it can take one word per cycle. A hit is encoded again and held in ``hit_r`` as a 55-bit event word
 until the framer has sent it, and an end marker with the expected slot ends the quadrant. An older
 marker is discarded and a newer one is left in place, and both set the slot-mismatch bit. An
 uncorrectable word is discarded with the hit-error bit. After a link reset in mid-frame the reader
@@ -317,6 +318,11 @@ frame per trigger, continuing from L1ID 0 with the count after EC0. The pop is r
 ``pop_hold`` keeps the popped head from being taken again while the head register catches up. The
 CRC is advanced over a 16-bit word in one cycle by ``fv_crc16`` and is seeded in the idle state.
 The link word is registered in ``link_word_r``.
+
+The sequencer's state field does not use every code. Two upsets in one cycle can leave the
+majority on an unused code. The framer then sends a sync burst, as after a link reset, and a frame
+that was cut is sent again as a header and trailer with the link-reset bit while the reader drains
+the rest of that event.
 
 The framer decodes ``hit_r`` while it forms the three hit words, so a single error in the held
 word never reaches the link. A double error found before the first word drops the hit. Two fill
@@ -481,7 +487,9 @@ command words, the collector's ready, the ring's write accept and read ready, tr
 terms) take the unit's own flag from ``fv_run_flag`` instead. The flag is three ``keep`` flops fed
 by the three chains one stage before their end and voted, so it rises in the cycle in which the
 internal reset ends and the port timing of the specification is unchanged. Its fan-out stays
-inside the unit, and an upset in one flop is outvoted.
+inside the unit, and an upset in one flop is outvoted. Timing, the column readout, each collector
+and ring, the matcher and the builder have one flag each. The configuration unit has none, because
+no logic there takes the reset outside register reset terms.
 
 Inter-unit timing
 -----------------
