@@ -76,6 +76,8 @@ module fv_quadrant_engine
     logic                       hit_error;
     logic                       index_error;
     logic                       expired;
+    logic                       late;         // overlaps seen since the search started
+    logic                       dropped;
   } result_t;
 
   localparam control_t CONTROL_RESET = '{state: ENGINE_FETCH, pointer: '0};
@@ -278,8 +280,8 @@ module fv_quadrant_engine
     marker.status.hit_error   = result_r.hit_error;
     marker.status.index_error = result_r.index_error;
     marker.status.expired     = result_r.expired;
-    marker.status.late        = uses_tables && (late_overlap != '0);
-    marker.status.dropped     = uses_tables && (drop_overlap != '0);
+    marker.status.late        = uses_tables && (result_r.late || (late_overlap != '0));
+    marker.status.dropped     = uses_tables && (result_r.dropped || (drop_overlap != '0));
   end
 
   // NEXT STATE
@@ -334,6 +336,14 @@ module fv_quadrant_engine
     end
     if (hit_uncorrectable) begin
       result_nxt.hit_error = 1'b1;
+    end
+
+    // Overlaps are kept from the start of the search. A marker that waits for a credit past the
+    // expiry age lets the hold go, and retirement can then clear the window's ranges from the
+    // tables before the marker is written.
+    if (uses_tables) begin
+      result_nxt.late = result_r.late || (late_overlap != '0);
+      result_nxt.dropped = result_r.dropped || (drop_overlap != '0);
     end
 
     // A hold kept past the expiry age moves with the current crossing at that age. Otherwise a

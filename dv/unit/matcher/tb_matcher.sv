@@ -1965,6 +1965,69 @@ module tb_matcher;
     end_test();
   endtask
 
+  // Quadrant 0 finishes the search of an empty window whose crossing lost a hit to a full ring
+  // and turned late, then waits for a credit to write its marker. The hold ages past 960 and
+  // retirement lets both loss ranges leave, so the flags must have been read before. The filler
+  // trigger and the empty triggers behind it fill the event FIFO to exactly its depth.
+  task automatic test_loss_flags_kept_past_expiry();
+    trigger_record group[$];
+    trigger_record t;
+    stored_hit list[$];
+    bit hit_error;
+    int corrected;
+    int empty_triggers;
+    begin_test("loss flags kept while a marker waits past expiry");
+    set_window(7, 7);
+    sink_stall[0] = 1'b1;
+    wait_crossing(60);
+    for (int q = 0; q < Q; q++) begin
+      hit_chance[q] = 0;
+    end
+    send_trigger(30);
+    t = last_trigger();
+    group.push_back(t);
+    expected_hits(0, t, list, hit_error, corrected);
+    empty_triggers = EVENT_DEPTH - 1 - list.size();
+    if ((list.size() == 0) || (empty_triggers < 1)) begin
+      fail($sformatf("filler trigger holds %0d hits of quadrant 0", list.size()));
+    end
+
+    // empty windows, one marker word each
+    set_window(1, 1);
+    wait_crossing(100);
+    for (int k = 0; k < empty_triggers; k++) begin
+      send_trigger(20);
+      group.push_back(last_trigger());
+    end
+
+    wait_crossing(now_crossing() + 3);
+    drop_model = 1'b1;
+    send_trigger(20);
+    t = last_trigger();
+    group.push_back(t);
+    drop_hit(0, t.tag);
+    report_late(0, t.tag, cycle + 1);
+
+    foreach (group[k]) begin
+      group[k].head_expired = 1;
+    end
+    expect_count[COUNT_EXPIRED_TRIGGERS] = group.size();
+
+    // both ranges gone while the marker still waits
+    wait_crossing(t.tag + EXPIRY_AGE + 10);
+    if ((u_dut.g_quadrant[0].u_engine.control_r.state != fv_matcher_pkg::ENGINE_MARKER)
+        || (int'(engine_pointer[0]) != t.slot % (2 * TRIGGER_DEPTH))) begin
+      fail("quadrant 0 is not waiting to write the marker of the last trigger");
+    end
+    for (int r = 0; r < LOSS_RANGES; r++) begin
+      if (drop_live[0][r] || u_dut.late_ranges[0][r].valid) begin
+        fail($sformatf("q0 loss range %0d still live at age %0d", r, age_of(TAG_W'(t.tag))));
+      end
+    end
+    sink_stall[0] = 1'b0;
+    end_test();
+  endtask
+
   // Two flipped bits in the stored entry of a trigger, which every reader then reports. The
   // default pair hits the BCID and the tag.
   task automatic double_upset(input trigger_record t, input int first_bit = 40,
@@ -2362,6 +2425,8 @@ module tb_matcher;
     if ((only < 0) || (only == 24)) test_record_behind_busy_engine();
     test_count = 25;
     if ((only < 0) || (only == 25)) test_uncorrectable_closes_at_once();
+    test_count = 26;
+    if ((only < 0) || (only == 26)) test_loss_flags_kept_past_expiry();
     test_count = 19;
     if ((only < 0) || (only == 19)) test_random(101, 4000, 25, 1'b0);
     test_count = 20;
