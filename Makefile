@@ -37,7 +37,7 @@ VERILATOR_TB_FLAGS := --binary --timing --assert -Wno-fatal --build-jobs $(JOBS)
 TEST_TIMEOUT ?= 600
 SIM4_SEED ?= 1
 
-.PHONY: all lint test elab synth equiv model mutants tools-present clean FORCE
+.PHONY: all lint test elab synth equiv model mutants formal tools-present clean FORCE
 all: lint test elab
 
 tools-present:
@@ -168,6 +168,8 @@ model:
 	failed=$$(cat $(MODELS:%=$(BUILD)/protocol/%.result) | grep -c '^FAIL' || true); \
 	echo "$$passed passed, $$failed failed"; \
 	test "$$failed" -eq 0 -a "$$passed" -gt 0
+
+include dv/formal/formal.mk
 
 # MUTANTS
 mutants:
