@@ -14,4 +14,5 @@ rtl/collector/fv_column_fifo.sv
 rtl/collector/fv_late_reporter.sv
 rtl/collector/fv_crossing_index.sv
 rtl/collector/fv_quadrant_collector.sv
+dv/formal/column/fv_column_sva.sv
 dv/unit/collector/tb_collector.sv
