@@ -5,4 +5,5 @@ rtl/common/fv_sram_sp.sv
 rtl/ring/fv_ring_pkg.sv
 rtl/ring/fv_ring_drop_table.sv
 rtl/ring/fv_ring_manager.sv
+dv/formal/ring/fv_ring_manager_sva.sv
 dv/unit/ring/tb_ring.sv
