@@ -8,4 +8,5 @@ rtl/builder/fv_event_fifo.sv
 rtl/builder/fv_event_reader.sv
 rtl/builder/fv_framer.sv
 rtl/builder/fv_event_builder.sv
+dv/formal/credits/fv_event_fifo_sva.sv
 dv/unit/builder/tb_builder.sv
