@@ -12,5 +12,6 @@ rtl/matcher/fv_hit_filter.sv
 rtl/matcher/fv_quadrant_engine.sv
 rtl/matcher/fv_trigger_matcher.sv
 dv/formal/credits/fv_quadrant_engine_sva.sv
+dv/formal/trigger_order/fv_trigger_matcher_sva.sv
 dv/unit/matcher/tb_matcher_pkg.sv
 dv/unit/matcher/tb_matcher.sv
