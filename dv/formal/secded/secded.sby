@@ -1,5 +1,6 @@
 [options]
 mode prove
+depth 1
 
 [engines]
 smtbmc yices
