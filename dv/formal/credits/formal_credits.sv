@@ -160,11 +160,13 @@ module formal_credits
   logic        [EVENT_CREDIT_W-1:0] ahead_r;
   event_word_t                      watched_r;
   event_word_t                      watched_stored;
+  event_word_t                      head_stored;
 
   assign watch_start = i_watch && event_valid && !watching_r;
   assign watch_leaves = watching_r && i_pop && (ahead_r == '0);
   assign watched_stored = u_fifo.u_storage.memory[EVENT_PTR_W'(u_fifo.pointers_r.read_pointer
       + ahead_r)];
+  assign head_stored = u_fifo.u_storage.memory[EVENT_PTR_W'(u_fifo.pointers_r.read_pointer)];
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -191,7 +193,7 @@ module formal_credits
       assert (!(u_engine.search_r.read_valid || (in_flight != '0))
               || (u_engine.control_r.state == ENGINE_READ));
       assert (!(u_engine.marker_write && u_engine.u_filter.data_valid_r));
-      assert (empty || (head == u_fifo.u_storage.memory[u_fifo.pointers_r.read_pointer[EVENT_PTR_W-1:0]]));
+      assert (empty || (head == head_stored));
       if (watching_r) begin
         assert (ahead_r < fifo_count);
         assert (watched_stored == watched_r);
