@@ -104,4 +104,11 @@ module formal_column
     end
   end
 
+  // REACHED CASES
+  always_comb begin
+    if (started_r && i_rst_n) begin
+      cover (int'(reads_waited_r[0]) == ROWS - 1);
+    end
+  end
+
 endmodule

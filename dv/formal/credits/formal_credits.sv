@@ -204,4 +204,12 @@ module formal_credits
     end
   end
 
+  // REACHED CASES
+  always_comb begin
+    if (started_r && i_rst_n) begin
+      cover (watch_leaves && (fifo_count > EVENT_CREDIT_W'(1)));
+      cover (event_pop && u_engine.marker_write);
+    end
+  end
+
 endmodule

@@ -127,4 +127,11 @@ module formal_ring
     end
   end
 
+  // REACHED CASES
+  always_comb begin
+    if (started_r && i_rst_n) begin
+      cover (watch_live_r && watch_released);
+    end
+  end
+
 endmodule

@@ -220,4 +220,11 @@ module formal_trigger_entries
     end
   end
 
+  // REACHED CASES
+  always_comb begin
+    if (started_r && i_rst_n) begin
+      cover (watch_leaves && (occupancy > TRIGGER_PTR_W'(1)));
+    end
+  end
+
 endmodule

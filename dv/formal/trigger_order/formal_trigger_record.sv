@@ -241,4 +241,12 @@ module formal_trigger_record
     end
   end
 
+  // REACHED CASES
+  always_comb begin
+    if (started_r && i_rst_n) begin
+      cover (watch_entered && u_fifo.record_place && (watch_ordinal != entry_first));
+      cover (u_fifo.record_place && record.ec0_seen && (record.count_ec0 != '0));
+    end
+  end
+
 endmodule

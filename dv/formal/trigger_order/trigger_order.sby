@@ -1,21 +1,27 @@
 [tasks]
-entries
-record
+entries entries_model proof
+record record_model proof
+entries_cover entries_model
+record_cover record_model
 
 [options]
-mode prove
-depth 1
+proof: mode prove
+proof: depth 1
+entries_cover: mode cover
+entries_cover: depth 12
+record_cover: mode cover
+record_cover: depth 45
 
 [engines]
 smtbmc yices
 
 [script]
-entries: read_slang -DSYNTHESIS fv_pkg.sv fv_tmr_reg.sv fv_ram_flop.sv formal_secded_clean.sv fv_matcher_pkg.sv fv_overflow_record.sv fv_trigger_fifo.sv fv_trigger_head.sv formal_trigger_entries.sv --top formal_trigger_entries
-entries: prep -top formal_trigger_entries
-entries: select -assert-count 13 t:$check r:FLAVOR=assert %i
-record: read_slang -DSYNTHESIS fv_pkg.sv fv_tmr_reg.sv fv_ram_flop.sv formal_secded_clean.sv fv_matcher_pkg.sv fv_overflow_record.sv fv_trigger_fifo.sv formal_trigger_record.sv --top formal_trigger_record
-record: prep -top formal_trigger_record
-record: select -assert-count 14 t:$check r:FLAVOR=assert %i
+entries_model: read_slang -DSYNTHESIS fv_pkg.sv fv_tmr_reg.sv fv_ram_flop.sv formal_secded_clean.sv fv_matcher_pkg.sv fv_overflow_record.sv fv_trigger_fifo.sv fv_trigger_head.sv formal_trigger_entries.sv --top formal_trigger_entries
+entries_model: prep -top formal_trigger_entries
+entries_model: select -assert-count 13 t:$check r:FLAVOR=assert %i
+record_model: read_slang -DSYNTHESIS fv_pkg.sv fv_tmr_reg.sv fv_ram_flop.sv formal_secded_clean.sv fv_matcher_pkg.sv fv_overflow_record.sv fv_trigger_fifo.sv formal_trigger_record.sv --top formal_trigger_record
+record_model: prep -top formal_trigger_record
+record_model: select -assert-count 14 t:$check r:FLAVOR=assert %i
 
 [files]
 rtl/fv_pkg.sv
