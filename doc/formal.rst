@@ -1,0 +1,88 @@
+Formal proofs
+=============
+
+``make formal`` runs one SymbiYosys proof for each folder of ``dv/formal`` and ends with one line
+``N passed, N failed``. Yosys takes only immediate assertions, so each folder holds a wrapper
+around the unit with the helper registers its properties need (counters, shadow copies, a watched
+item). The RTL is read with ``SYNTHESIS`` defined, which leaves its own assertions out, and each
+proof checks that it elaborated exactly the assertions it was written with. All proofs are
+unbounded (k-induction with the smtbmc engine and Yices) at the package sizes. A cover task next to
+each proof must reach the watched and bounding cases, so no proof passes vacuously. A failing,
+undecided or timed-out proof fails the target.
+
+=============  ==========================================================  =============  =========
+Proof          Property                                                    Size           Induction
+                                                                                          depth
+=============  ==========================================================  =============  =========
+tmr_reg        Two agreeing copies decide the output. After a cycle with   1 and 69 bits  2
+               every copy out of reset the copies agree and hold the
+               written value, and after a cycle with every copy in reset
+               they hold the reset value. The copies start free, which
+               covers every upset.
+column         A waiting latch is passed over by at most 15 reads of its   16 rows        4
+               column, so it is read within 16 reads. Each read that
+               passes it moves the token at least one row closer.
+ring           Occupancy never exceeds the ring, the retire pointer moves  1,024 entries  3
+               by at most the occupancy and never passes the write
+               pointer, and no write lands on a live address.
+credits        Credits, reads on the port, reads in flight, words on the   32 words       6
+               way to the event FIFO, words in it and pops whose credit
+               is returning add up to 32. No word meets a full FIFO or a
+               returning hit, and a watched word leaves once, unchanged
+               and in order.
+trigger_order  Entries leave the trigger FIFO in write order with the      32 entries     1
+(entries)      head fields they were written with, each exactly once.
+trigger_order  Entries are formed from the accepted triggers one after     32 entries     1
+(record)       another without gap or overlap, one frame per trigger, and
+               a watched trigger is framed with its own L1ID, overflow
+               records included.
+secded         The SECDED pair returns a clean 64-bit codeword unchanged   64 data bits   1
+               and unflagged.
+=============  ==========================================================  =============  =========
+
+Together the two trigger_order tasks give the order of frames. Entries cover the triggers in
+acceptance order, the FIFO delivers the entries in that order, and the builder expands each head
+into its frames.
+
+Environment
+-----------
+
+Every proof except tmr_reg and secded starts in reset and ties the three reset chains to the voted
+reset. Inputs not named here are free.
+
+* The ring banks return free data, and the index may answer a retire request with any pointer and
+  flags.
+* In the credits proof a ring read returns two cycles after acceptance, the reader pops only a
+  word that is present, and the credit comes back one cycle later through a triplicated register
+  as in the builder.
+* In the trigger_order proofs the builder pops only a held entry (a valid, closed head in the
+  entries task). L1IDs come from a counter that restarts after an EC0, which applies after a
+  trigger in the same cycle. A record counts at most 4,095 triggers, where its counts saturate.
+  Triggers that a record counts after a second EC0 are flagged by design, so their L1IDs are not
+  checked.
+* The trigger_order proofs use a clean model of the SECDED pair (constant code, data passed
+  through). This is sound without upsets because every word enters the trigger FIFO through the
+  encoder, and the secded proof shows that the real decoder returns such a word unchanged.
+
+Simulation twins
+----------------
+
+Each property is also written as concurrent SVA in a bind module next to its proof. The unit
+testbench loads it, so both simulators check it in every run of ``make test``, and a failing twin
+fails that testbench.
+
+==========================  ======================  ================  =============
+Bind module                 Bound into              Testbench         Proof
+==========================  ======================  ================  =============
+``fv_tmr_reg_sva``          ``fv_tmr_reg``          ``tb_tmr_reg``    tmr_reg
+``fv_column_sva``           ``fv_column``           ``tb_collector``  column
+``fv_ring_manager_sva``     ``fv_ring_manager``     ``tb_ring``       ring
+``fv_quadrant_engine_sva``  ``fv_quadrant_engine``  ``tb_matcher``    credits
+``fv_event_fifo_sva``       ``fv_event_fifo``       ``tb_builder``    credits
+``fv_trigger_matcher_sva``  ``fv_trigger_matcher``  ``tb_matcher``    trigger_order
+==========================  ======================  ================  =============
+
+The twins check every address, word and trigger where the proofs watch one. The engine twin counts
+the words it has sent and not had back, because the event FIFO is not in the matcher testbench.
+The trigger twin keeps the accepted L1IDs in a queue. After an uncorrectable entry, which leaves as
+one flagged frame, it resumes at the next empty FIFO.
