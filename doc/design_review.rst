@@ -23,8 +23,9 @@ test or scenario inside it; the top-level tests are those of ``dv/tb``.
      - unflagged loss
      - A loss-table entry leaves only when its last tag is older than the retire crossing less
        ``D``.
-     - ring testbench ``ring_full``, matcher testbench "late-loss table overlap"; the top-level case
-       with a late hit in the first window crossing is not yet written
+     - ring testbench ``ring_full`` (with the check that no range leaves early), matcher testbench
+       "late-loss table overlap" and "loss flags kept while a marker waits past expiry",
+       top-level ``late_first_crossing``
    * - R2
      - Self-trigger, ``L`` 0, window 0/0. A 64-hit burst lands in one quadrant before ``T`` and a
        hit of ``T`` waits behind it past the window close. No late tag is known yet, so the frame
@@ -33,7 +34,8 @@ test or scenario inside it; the top-level tests are those of ``dv/tb``.
      - Lateness is declared in the crossing it happens by comparing every waiting hit with the
        tag that has just become late, and end markers read the tables one crossing after the
        window closes.
-     - collector testbench, bursts scenario (64-hit bursts at ``L`` 0, 8 and 15)
+     - collector testbench, bursts scenario (64-hit bursts at ``L`` 0, 8 and 15), top-level
+       ``burst_past_close`` (``L`` 0 and 8, external L1A and self-trigger)
    * - R3
      - The hit/end-marker type bit of an event FIFO word lay outside the SECDED code. One flip
        ends a quadrant's part early and shifts every later frame.
@@ -46,14 +48,16 @@ test or scenario inside it; the top-level tests are those of ``dv/tb``.
      - unflagged corruption
      - A sweep sets a sticky expired bit at age 960, and expired entries are framed with the flag
        without touching index or ring.
-     - matcher testbench "expiry at age 960", top-level ``expiry``
+     - matcher testbench "expiry at age 960", top-level ``expiry`` and ``overload`` (640 and
+       320 Mb/s at 1 MHz)
    * - R5
      - A trigger released at 960 lets retirement pass the next trigger's data. Clamping only the
        start gives a range of about 1,470 addresses.
      - hang, then mass loss
      - Start, end and retire pointer are compared as distances behind the write pointer, and an
        end that is not newer than the retire pointer gives an empty, expired range.
-     - matcher testbench "retired end gives an empty expired result", ring-pipeline model
+     - matcher testbench "retired end gives an empty expired result", ring-pipeline model,
+       top-level ``overload``
    * - R6
      - Self-trigger at latency 480: the header BCID was ``BCID_now - latency``, 480 crossings off
        the hits.
@@ -68,19 +72,20 @@ test or scenario inside it; the top-level tests are those of ``dv/tb``.
      - Kept. The first store of a crossing's hits comes ``D`` crossings after it, so the limit
        is ``2 (L + 1)``, 18 at ``L`` 8, which the specification states. The excess is flagged
        late.
-     - top-level ``calibration`` within the limit; the case above the limit is not yet written
+     - top-level ``calibration`` within the limit and ``calibration_limit`` above it
    * - R8
      - More than about 17 back-to-back L1As at 1,280 Mb/s fill the ring with held data before the
        trigger FIFO reaches 24.
      - flagged loss, late busy
      - Busy is also raised while a ring has fewer free entries than ``RING_BUSY_FREE``.
-     - top-level ``ring_overflow`` (24 back-to-back L1As)
+     - top-level ``ring_overflow`` (24 back-to-back L1As), ``l1a_burst_20`` and
+       ``burst_absorbed``
    * - R9
      - The slow-corner access time of the macros (6.5 ns ring, 7.2 ns index) leaves too little of
        12.5 ns for SECDED and tag filtering or a retire-pointer update.
      - timing miss
      - Every macro output is registered before logic.
-     - ``make synth``, not met (see Known issues)
+     - ``make synth``
    * - R10
      - The late bound is lowered from 15 to 0 with triggers pending. A hit written on time under
        15 lies past the end of a later search computed with 0.
@@ -93,8 +98,9 @@ test or scenario inside it; the top-level tests are those of ``dv/tb``.
      - lost sync
      - Trigger FIFO entries are SECDED-protected and corrected by the sweep, end markers carry the
        slot number checked by the builder, and the window-close wait is bounded from acceptance.
-     - matcher testbench "single upset in a trigger FIFO entry" and the double-upset cases, builder
-       testbench ``slot_mismatch_realign``
+     - matcher testbench "single upset in a trigger FIFO entry", the double-upset cases and
+       "uncorrectable entry closed at once", builder testbench ``slot_mismatch_realign``,
+       top-level ``tmr_at_use_control`` and ``tmr_at_use_overflow``
    * - R12
      - 320 Mb/s with the trigger FIFO full: an L1A waits in an overflow record, EC0 comes, and the
        next L1A needs a second record.
@@ -102,7 +108,8 @@ test or scenario inside it; the top-level tests are those of ``dv/tb``.
      - A waiting record keeps a second count for triggers after an EC0, and a further EC0 before
        placement is counted and flagged.
      - matcher testbench "overflow record across EC0" and "second EC0 before the record is placed",
-       top-level ``overflow_ec0``, trigger-flow model
+       top-level ``overflow_ec0`` and ``tmr_at_use_overflow``, trigger-flow model, formal proof
+       trigger_order (record)
    * - S1
      - Noisy pixels lose hits in every crossing, so one loss range grows without bound and wraps
        the tag space. A trigger at age 480 then lies outside the stored range and its frame is not
@@ -117,8 +124,8 @@ test or scenario inside it; the top-level tests are those of ``dv/tb``.
      - lost sync
      - Three reset synchronizer chains, one for each copy of every triplicated register, so an
        upset in one chain resets one copy and the vote repairs it.
-     - common testbenches ``tb_reset_sync`` (upset in one chain) and ``tb_tmr_reg`` (one copy in
-       reset); not yet injected at the top level
+     - common testbenches ``tb_reset_sync`` (upset in one chain, with the run flag) and
+       ``tb_tmr_reg`` (one copy in reset), top-level ``reset_chain_upset`` and ``run_flag_upset``
    * - S3
      - A quadrant with no hits: start, end and retire pointer are equal and the frame is flagged
        expired although nothing was lost. At low occupancy about half of all frames are affected.
@@ -143,10 +150,9 @@ test or scenario inside it; the top-level tests are those of ``dv/tb``.
        an earlier trigger has not skipped the record. A new trigger written there is read in the
        record's turn.
      - lost sync
-     - An entry must not be freed before every engine has passed it. The matcher frees on the
-       builder pointer and meets the rule because an engine skips a record within two cycles,
-       which an assertion checks.
+     - An entry is freed only when the builder and all four engine pointers have passed it.
      - trigger-flow model, matcher testbench "overflow record framed while an engine is busy"
+       (with an engine held on the record)
    * - M2
      - The index entry of a crossing took the write pointer after the write of its phase-0 cycle,
        so that hit fell outside its own crossing's range.
