@@ -149,7 +149,9 @@ place. For every trigger of a record the link carries a header-only frame with t
 and that trigger's L1ID. If an EC0 comes while a record waits, the record goes on counting the later
 triggers from L1ID 0. A further EC0 before the record is placed steps the EC0-overflow counter and
 sets the EC0-overflow status bit in that record's frames. The triggers after the second EC0 are
-then numbered on from the first restart, so their L1IDs are wrong, and the flag says so.
+then numbered on from the first restart, so their L1IDs are wrong, and the flag says so. A record
+counts at most 4,095 triggers before and 4,095 after an EC0. Further triggers while it waits step
+the overflow counter but get no frame.
 
 Triggers expire so that no search can alias across the tag wrap. The trigger FIFO marks every
 pending trigger expired at the age of 960 crossings, and a quadrant that has not finished its search
@@ -389,6 +391,7 @@ busy on pending triggers                    24 of 32
 busy on ring space                          free entries below ``RING_BUSY_FREE``
 sync burst                                  16 words
 header latency, link idle                   at most 64 cycles after the window closes
+back-to-back L1As absorbed without loss     8, in the target run
 target run                                  window 1 before and 1 after, late bound 8,
                                             latency 480, 1,280 Mb/s, 2% occupancy,
                                             1 MHz Poisson L1As

@@ -2,6 +2,7 @@ VERILATOR ?= verilator
 TOP_BUILD ?= build/top
 TOP_FILELIST ?= rtl/fv_roc_sim.f
 TOP_JOBS ?= 2
+TOP_TESTS ?=
 TOP_TIMEOUT ?= 900
 TOP_OBJCACHE := $(shell command -v ccache 2> /dev/null)
 
@@ -33,8 +34,9 @@ $(TOP_BINARY): $(TOP_DEPENDS)
 	@mkdir -p $(TOP_BUILD)
 	$(VERILATOR) $(TOP_VFLAGS) $(abspath $(TOP_CPP))
 
+# TOP_TESTS names tests or the word extended; empty runs the default suite.
 top-test: $(TOP_BINARY)
-	$(TOP_BINARY) -j $(TOP_JOBS)
+	$(TOP_BINARY) -j $(TOP_JOBS) $(TOP_TESTS)
 
 # Result line for make test: PASS, FAIL, BUILD or TIMEOUT, as for the unit tests.
 $(TOP_RESULT): $(TOP_DEPENDS) FORCE
