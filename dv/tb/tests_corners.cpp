@@ -523,15 +523,16 @@ void burst_absorbed_long(Bench& bench) { burst_sweep(bench, 32, 6, 14, false); }
 
 // LINK RESET AT A FRAME BOUNDARY AND DURING A SYNC BURST
 
-// Twelve triggers wait with frames of nine words, sent one after another. Link resets swept
-// over 24 crossings cover more than one frame with its fill and idle words at every rate, and
-// land at least once right after a trailer, which shows as a
-// gap of exactly one sync burst between two frames with no frame cut. A second link reset inside
-// the burst of the first must restart it, which shows as one longer burst.
+// Twelve triggers wait with frames of nine and twelve words, sent one after another. Each round
+// waits for a chosen trailer on the link and sends one link reset a swept number of crossings
+// later, so the sweep covers the next frame with its fill and idle words and follows the link
+// rather than the internal timing of the builder. A reset right after a trailer shows as a gap
+// of exactly one sync burst between two frames with no frame cut, and must be seen at least once
+// at every rate. A second link reset inside the burst of the first must restart it, which shows
+// as one longer burst.
 void link_reset_corners(Bench& bench) {
   constexpr int kQueued = 12;
   constexpr int kFrameWords = 9;
-  constexpr int kSweep = 24;
   ChipSetup setup;
   setup.latency = 32;
 
@@ -558,13 +559,17 @@ void link_reset_corners(Bench& bench) {
     spans.push_back({frame.header_cycle, frame.trailer_cycle});
   };
 
-  // With a hit in every third crossing each 1/1 window holds exactly one, so every frame is
-  // nine words long and at 1,280 Mb/s the boundaries fall on both cycles of a crossing.
+  // With a hit in every third crossing each 1/1 window holds one, and a second hit in the
+  // crossing of index 3 gives the triggers around it two. Frames of nine and twelve words differ
+  // in parity, so at 1,280 Mb/s the boundaries fall on both cycles of a crossing even when the
+  // gaps between frames are all alike.
   int pixel = 0;
   auto queue_frames = [&]() {
     uint64_t first_trigger = bench.crossing() + 2;
     for (int index = 0; index <= kQueued; index += 3) {
       bench.front_end.add_hit(first_trigger - 1 + index, pixel);
+      if (index == 3)
+        bench.front_end.add_hit(first_trigger - 1 + index, (pixel + 128) % fv::kPixels);
       pixel = (pixel + 37) % fv::kPixels;
     }
     for (int index = 0; index < kQueued; ++index)
@@ -574,6 +579,15 @@ void link_reset_corners(Bench& bench) {
     bench.check(bench.link_busy(), "no frame on the link for the link reset");
   };
 
+  // false when the queued frames ran out first
+  auto wait_frames = [&](size_t target) {
+    for (int index = 0; index < 2000 && spans.size() < target; ++index) {
+      if (!bench.link_busy() && bench.model.expected().empty()) break;
+      bench.step();
+    }
+    return spans.size() >= target;
+  };
+
   for (int rate : {2, 1, 0}) {
     bench.drain();
     bench.write(fv::reg::kLinkRate, static_cast<uint16_t>(rate));
@@ -581,26 +595,45 @@ void link_reset_corners(Bench& bench) {
     const int frame_crossings = kFrameWords * spacing / 2;
     const int burst_crossings = kBurstWords * spacing / 2;
 
-    // one link reset per round, swept over two frames
+    // At 1,280 Mb/s a command lands on one cycle of its crossing only, so the rounds anchor on
+    // several trailers in turn to reach boundaries of both cycles. The swept crossings span more
+    // than one frame with its fill and idle words at every rate.
+    const int anchors = spacing == 1 ? 8 : 2;
+    const int offsets = 6 * spacing + 6;
+
+    // one link reset per round, swept over the frame after the anchor
     bench.front_end.set_occupancy(0.0);
-    int boundaries = 0, cuts = 0;
-    for (int offset = 0; offset < kSweep; ++offset) {
-      queue_frames();
-      bench.run(offset);
-      size_t first_span = spans.size();
-      uint64_t cut_before = bench.parser.cut_frames;
-      bench.commands.schedule(bench.crossing() + 1, command::kLinkReset);
-      bench.drain();
-      bool cut = bench.parser.cut_frames != cut_before;
-      cuts += cut;
-      for (size_t index = std::max<size_t>(first_span, 1); index < spans.size(); ++index) {
-        uint64_t gap = spans[index].header - spans[index - 1].trailer;
-        if (bench.checker.verbose)
-          std::printf("    offset %d: frame %" PRIu64 " to %" PRIu64 ", gap %" PRIu64 " cycles%s\n",
-                      offset, spans[index].header, spans[index].trailer, gap, cut ? ", cut" : "");
-        if (!cut && gap == static_cast<uint64_t>((kBurstWords + 1) * spacing)) ++boundaries;
+    int resets = 0, boundaries = 0, cuts = 0, missed_anchors = 0;
+    for (int anchor = 1; anchor <= anchors; ++anchor) {
+      for (int offset = 0; offset < offsets; ++offset) {
+        queue_frames();
+        size_t first_span = spans.size();
+        uint64_t cut_before = bench.parser.cut_frames;
+        if (!wait_frames(first_span + anchor)) {
+          ++missed_anchors;
+          bench.drain();
+          continue;
+        }
+        bench.run(offset);
+        bench.commands.schedule(bench.crossing() + 1, command::kLinkReset);
+        ++resets;
+        bench.drain();
+        bool cut = bench.parser.cut_frames != cut_before;
+        cuts += cut;
+        for (size_t index = first_span + 1; index < spans.size(); ++index) {
+          uint64_t gap = spans[index].header - spans[index - 1].trailer;
+          if (bench.checker.verbose)
+            std::printf("    anchor %d offset %d: frame %" PRIu64 " to %" PRIu64 ", gap %" PRIu64
+                        " cycles%s\n",
+                        anchor, offset, spans[index].header, spans[index].trailer, gap,
+                        cut ? ", cut" : "");
+          if (!cut && gap == static_cast<uint64_t>((kBurstWords + 1) * spacing)) ++boundaries;
+        }
       }
     }
+    if (missed_anchors)
+      bench.error(std::to_string(missed_anchors) + " rounds at " + kRateName[rate] +
+                  " Mb/s ended before their anchor trailer");
 
     // a second link reset inside the burst of the first, frames waiting
     bench.front_end.set_occupancy(0.005);
@@ -622,7 +655,7 @@ void link_reset_corners(Bench& bench) {
     }
     std::printf("  %s Mb/s: %d single link resets, %d cut a frame, %d at a frame boundary; %d of "
                 "4 second link resets restarted the burst\n",
-                kRateName[rate], kSweep, cuts, boundaries, restarts);
+                kRateName[rate], resets, cuts, boundaries, restarts);
     if (boundaries == 0)
       bench.error(std::string("no link reset landed at a frame boundary at ") + kRateName[rate] +
                   " Mb/s");
