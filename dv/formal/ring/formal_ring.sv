@@ -4,6 +4,7 @@ module formal_ring
 (
     input logic                              i_clk,
     input logic                              i_rst_n,
+    input logic                              i_release_n,
     input timebase_t                         i_timebase,
     input config_t                           i_config,
     input logic                              i_write_valid,
@@ -35,6 +36,7 @@ module formal_ring
       .i_clk            (i_clk),
       .i_rst_n          (i_rst_n),
       .i_rst_tmr_n      ({TMR_COPIES{i_rst_n}}),
+      .i_release_tmr_n  ({TMR_COPIES{i_release_n}}),
       .i_timebase       (i_timebase),
       .i_config         (i_config),
       .i_write_valid    (i_write_valid),
@@ -59,8 +61,9 @@ module formal_ring
   );
 
   // ENVIRONMENT
-  // The index answers only a pending request, with any pointer and flags. One ring address,
-  // chosen freely and then held, is watched.
+  // The release chains lead the reset by one cycle, as at the end of the reset chains, so the run
+  // flag follows the reset after the first cycle. The index answers only a pending request, with
+  // any pointer and flags. One ring address, chosen freely and then held, is watched.
   logic [RING_ADDR_W-1:0] watch;
   logic [RING_ADDR_W-1:0] watch_r;
 
@@ -71,14 +74,18 @@ module formal_ring
   end
 
   logic started_r = 1'b0;
+  logic release_r;
 
   always_ff @(posedge i_clk) begin
     started_r <= 1'b1;
+    release_r <= i_release_n;
   end
 
   always_comb begin
     if (!started_r) begin
       assume (!i_rst_n);
+    end else begin
+      assume (i_rst_n == release_r);
     end
     assume (!i_retire_done || retire_request);
     if (started_r) begin
@@ -113,6 +120,18 @@ module formal_ring
       watch_live_r <= 1'b0;
     end else begin
       watch_live_r <= (watch_live_r && !watch_released) || watch_written;
+    end
+  end
+
+  // HELPER INVARIANTS
+  // The full flag is a register beside the write pointer, and induction needs its tie to the
+  // pointers stated.
+  always_comb begin
+    if (started_r) begin
+      assert (u_dut.run == i_rst_n);
+    end
+    if (started_r && i_rst_n) begin
+      assert (u_dut.ring_full == (occupancy == RING_SIZE));
     end
   end
 
