@@ -23,7 +23,7 @@ module formal_credits
   localparam logic [EVENT_CREDIT_W-1:0] DEPTH = EVENT_CREDIT_W'(EVENT_DEPTH);
 
   // ENGINE
-  logic        [TRIGGER_SLOT_W-1:0] fifo_slot;
+  logic        [ TRIGGER_PTR_W-1:0] fifo_pointer;
   logic                             lookup_request;
   logic        [         TAG_W-1:0] lookup_tag;
   logic                             read_valid;
@@ -44,9 +44,10 @@ module formal_credits
       .i_clk               (i_clk),
       .i_rst_n             (i_rst_n),
       .i_rst_tmr_n         ({TMR_COPIES{i_rst_n}}),
+      .i_run               (i_rst_n),
       .i_timebase          (i_timebase),
       .i_fifo_write_pointer(i_fifo_write_pointer),
-      .o_fifo_slot         (fifo_slot),
+      .o_fifo_pointer      (fifo_pointer),
       .i_fifo_word         (i_fifo_word),
       .o_lookup_request    (lookup_request),
       .o_lookup_tag        (lookup_tag),
