@@ -3,21 +3,22 @@ module formal_trigger_entries
   import fv_pkg::*;
   import fv_matcher_pkg::*;
 (
-    input logic                         i_clk,
-    input logic                         i_rst_n,
-    input timebase_t                    i_timebase,
-    input logic      [    WINDOW_W-1:0] i_window_before,
-    input logic      [    WINDOW_W-1:0] i_window_after,
-    input logic      [LATE_BOUND_W-1:0] i_search_late_bound,
-    input logic                         i_trigger_valid,
-    input logic      [             1:0] i_trigger_type,
-    input logic      [       TAG_W-1:0] i_trigger_tag,
-    input logic      [      BCID_W-1:0] i_trigger_bcid,
-    input logic      [      L1ID_W-1:0] i_trigger_l1id,
-    input logic                         i_ec0,
-    input logic                         i_head_pop,
-    input logic      [   QUADRANTS-1:0] i_ring_low,
-    input logic                         i_watch
+    input logic                           i_clk,
+    input logic                           i_rst_n,
+    input timebase_t                      i_timebase,
+    input logic      [      WINDOW_W-1:0] i_window_before,
+    input logic      [      WINDOW_W-1:0] i_window_after,
+    input logic      [  LATE_BOUND_W-1:0] i_search_late_bound,
+    input logic                           i_trigger_valid,
+    input logic      [               1:0] i_trigger_type,
+    input logic      [         TAG_W-1:0] i_trigger_tag,
+    input logic      [        BCID_W-1:0] i_trigger_bcid,
+    input logic      [        L1ID_W-1:0] i_trigger_l1id,
+    input logic                           i_ec0,
+    input logic                           i_head_pop,
+    input logic      [ENGINE_READERS-1:0] i_engine_step,
+    input logic      [     QUADRANTS-1:0] i_ring_low,
+    input logic                           i_watch
 );
 
   // Entries carry any L1ID here, since only their order is checked.
@@ -31,27 +32,30 @@ module formal_trigger_entries
       };
 
   // TRIGGER FIFO AND HEAD
-  trigger_word_t [ENGINE_READERS-1:0] engine_word;
-  logic                               head_pop;
-  logic                               head_valid;
-  logic          [TRIGGER_SLOT_W-1:0] head_slot;
-  trigger_word_t                      head_word;
-  logic          [ TRIGGER_PTR_W-1:0] write_pointer;
-  logic                               busy;
-  logic                               entry_write;
-  logic          [TRIGGER_SLOT_W-1:0] entry_slot;
-  logic                               overflow_trigger;
-  logic                               ec0_overflow;
-  logic                               entry_corrected;
-  logic                               entry_uncorrectable;
-  logic                               fifo_mismatch;
-  trigger_head_t                      head;
-  logic                               pop_expired;
+  trigger_word_t [ENGINE_READERS-1:0]                    engine_word;
+  logic                                                  head_pop;
+  logic                                                  head_valid;
+  logic          [TRIGGER_SLOT_W-1:0]                    head_slot;
+  trigger_word_t                                         head_word;
+  logic          [ TRIGGER_PTR_W-1:0]                    write_pointer;
+  logic                                                  busy;
+  logic                                                  entry_write;
+  logic          [TRIGGER_SLOT_W-1:0]                    entry_slot;
+  logic                                                  overflow_trigger;
+  logic                                                  ec0_overflow;
+  logic                                                  entry_corrected;
+  logic          [               1:0]                    entry_uncorrectable;
+  logic                                                  fifo_mismatch;
+  trigger_head_t                                         head;
+  logic                                                  pop_expired;
+  logic                                                  pop_uncorrectable;
+  logic          [ENGINE_READERS-1:0][TRIGGER_PTR_W-1:0] engine_pointer;
 
   fv_trigger_fifo u_fifo (
       .i_clk                (i_clk),
       .i_rst_n              (i_rst_n),
       .i_rst_tmr_n          ({TMR_COPIES{i_rst_n}}),
+      .i_run                (i_rst_n),
       .i_tag                (i_timebase.tag),
       .i_window_before      (i_window_before),
       .i_window_after       (i_window_after),
@@ -59,9 +63,10 @@ module formal_trigger_entries
       .i_trigger_valid      (i_trigger_valid),
       .i_trigger            (trigger),
       .i_ec0                (i_ec0),
-      .i_engine_slot        ('0),
+      .i_engine_pointer     (engine_pointer),
       .o_engine_word        (engine_word),
       .i_head_pop           (head_pop),
+      .i_pop_uncorrectable  (pop_uncorrectable),
       .o_head_valid         (head_valid),
       .o_head_slot          (head_slot),
       .o_head_word          (head_word),
@@ -78,25 +83,36 @@ module formal_trigger_entries
   );
 
   fv_trigger_head u_head (
-      .i_clk        (i_clk),
-      .i_rst_n      (i_rst_n),
-      .i_timebase   (i_timebase),
-      .i_valid      (head_valid),
-      .i_slot       (head_slot),
-      .i_word       (head_word),
-      .o_head       (head),
-      .i_head_pop   (i_head_pop),
-      .o_pop        (head_pop),
-      .o_pop_expired(pop_expired)
+      .i_clk              (i_clk),
+      .i_rst_n            (i_rst_n),
+      .i_run              (i_rst_n),
+      .i_timebase         (i_timebase),
+      .i_valid            (head_valid),
+      .i_slot             (head_slot),
+      .i_word             (head_word),
+      .o_head             (head),
+      .i_head_pop         (i_head_pop),
+      .o_pop              (head_pop),
+      .o_pop_expired      (pop_expired),
+      .o_pop_uncorrectable(pop_uncorrectable)
   );
 
   // ENVIRONMENT
-  // The builder pops a valid, closed head.
+  // The builder pops a valid, closed head. The engines move on at any time.
   logic started_r = 1'b0;
 
   always_ff @(posedge i_clk) begin
     started_r <= 1'b1;
   end
+
+  formal_engine_pointers u_engines (
+      .i_clk          (i_clk),
+      .i_rst_n        (i_rst_n),
+      .i_started      (started_r),
+      .i_step         (i_engine_step),
+      .i_write_pointer(write_pointer),
+      .o_pointer      (engine_pointer)
+  );
 
   always_comb begin
     if (!started_r) begin
@@ -197,16 +213,26 @@ module formal_trigger_entries
   end
 
   // HEAD AND SWEEP COPIES
-  // The registered head and the sweep word are copies of held entries.
+  // The two head registers, the sweep word and the repaired entry are copies of held entries.
+  // A sweep write-back changes only the expired bit here, which the head fields leave out.
   trigger_word_t builder_word;
   trigger_word_t sweep_word;
+  trigger_word_t repair_word;
 
   assign builder_word = u_fifo.u_entries.memory[builder_slot];
   assign sweep_word   = u_fifo.u_entries.memory[u_fifo.sweep_slot_r];
+  assign repair_word  = u_fifo.u_entries.memory[u_fifo.repair_slot_r];
 
   always_comb begin
     if (started_r && i_rst_n) begin
-      assert ((occupancy == '0) || (u_fifo.head_word_r == builder_word));
+      if (u_fifo.head_valid_r) begin
+        assert (occupancy != '0);
+        assert (u_fifo.head_slot_r == builder_slot);
+        assert (entry_fields(u_fifo.head_word_r.data) == entry_fields(builder_word.data));
+      end
+      if (u_fifo.sweep_write) begin
+        assert (entry_fields(u_fifo.repair_entry_r) == entry_fields(repair_word.data));
+      end
       assert (!u_fifo.sweep_occupied_r
               || (u_fifo.sweep_slot_r == u_fifo.pointers_r.sweep - TRIGGER_SLOT_W'(1)));
       if (head.valid) begin

@@ -3,20 +3,21 @@ module formal_trigger_record
   import fv_pkg::*;
   import fv_matcher_pkg::*;
 (
-    input logic                         i_clk,
-    input logic                         i_rst_n,
-    input timebase_t                    i_timebase,
-    input logic      [    WINDOW_W-1:0] i_window_before,
-    input logic      [    WINDOW_W-1:0] i_window_after,
-    input logic      [LATE_BOUND_W-1:0] i_search_late_bound,
-    input logic                         i_trigger_valid,
-    input logic      [             1:0] i_trigger_type,
-    input logic      [       TAG_W-1:0] i_trigger_tag,
-    input logic      [      BCID_W-1:0] i_trigger_bcid,
-    input logic                         i_ec0,
-    input logic                         i_head_pop,
-    input logic      [   QUADRANTS-1:0] i_ring_low,
-    input logic                         i_watch
+    input logic                           i_clk,
+    input logic                           i_rst_n,
+    input timebase_t                      i_timebase,
+    input logic      [      WINDOW_W-1:0] i_window_before,
+    input logic      [      WINDOW_W-1:0] i_window_after,
+    input logic      [  LATE_BOUND_W-1:0] i_search_late_bound,
+    input logic                           i_trigger_valid,
+    input logic      [               1:0] i_trigger_type,
+    input logic      [         TAG_W-1:0] i_trigger_tag,
+    input logic      [        BCID_W-1:0] i_trigger_bcid,
+    input logic                           i_ec0,
+    input logic                           i_head_pop,
+    input logic      [ENGINE_READERS-1:0] i_engine_step,
+    input logic      [     QUADRANTS-1:0] i_ring_low,
+    input logic                           i_watch
 );
 
   localparam int ORDINAL_W = 20;
@@ -43,24 +44,26 @@ module formal_trigger_record
       };
 
   // TRIGGER FIFO
-  trigger_word_t [ENGINE_READERS-1:0] engine_word;
-  logic                               head_valid;
-  logic          [TRIGGER_SLOT_W-1:0] head_slot;
-  trigger_word_t                      head_word;
-  logic          [ TRIGGER_PTR_W-1:0] write_pointer;
-  logic                               busy;
-  logic                               entry_write;
-  logic          [TRIGGER_SLOT_W-1:0] entry_slot;
-  logic                               overflow_trigger;
-  logic                               ec0_overflow;
-  logic                               entry_corrected;
-  logic                               entry_uncorrectable;
-  logic                               fifo_mismatch;
+  trigger_word_t [ENGINE_READERS-1:0]                    engine_word;
+  logic                                                  head_valid;
+  logic          [TRIGGER_SLOT_W-1:0]                    head_slot;
+  trigger_word_t                                         head_word;
+  logic          [ TRIGGER_PTR_W-1:0]                    write_pointer;
+  logic                                                  busy;
+  logic                                                  entry_write;
+  logic          [TRIGGER_SLOT_W-1:0]                    entry_slot;
+  logic                                                  overflow_trigger;
+  logic                                                  ec0_overflow;
+  logic                                                  entry_corrected;
+  logic          [               1:0]                    entry_uncorrectable;
+  logic                                                  fifo_mismatch;
+  logic          [ENGINE_READERS-1:0][TRIGGER_PTR_W-1:0] engine_pointer;
 
   fv_trigger_fifo u_fifo (
       .i_clk                (i_clk),
       .i_rst_n              (i_rst_n),
       .i_rst_tmr_n          ({TMR_COPIES{i_rst_n}}),
+      .i_run                (i_rst_n),
       .i_tag                (i_timebase.tag),
       .i_window_before      (i_window_before),
       .i_window_after       (i_window_after),
@@ -68,9 +71,10 @@ module formal_trigger_record
       .i_trigger_valid      (i_trigger_valid),
       .i_trigger            (trigger),
       .i_ec0                (i_ec0),
-      .i_engine_slot        ('0),
+      .i_engine_pointer     (engine_pointer),
       .o_engine_word        (engine_word),
       .i_head_pop           (i_head_pop),
+      .i_pop_uncorrectable  (1'b0),
       .o_head_valid         (head_valid),
       .o_head_slot          (head_slot),
       .o_head_word          (head_word),
@@ -87,8 +91,8 @@ module formal_trigger_record
   );
 
   // ENVIRONMENT
-  // The builder pops only a held entry, at any time, and a record counts at most 4,095 triggers
-  // before it saturates.
+  // The builder pops only a held entry and the engines move on, both at any time. A record counts
+  // at most 4,095 triggers before it saturates.
   localparam logic [RECORD_COUNT_W-1:0] COUNT_MAX = '1;
 
   logic             started_r = 1'b0;
@@ -100,11 +104,20 @@ module formal_trigger_record
     started_r <= 1'b1;
   end
 
+  formal_engine_pointers u_engines (
+      .i_clk          (i_clk),
+      .i_rst_n        (i_rst_n),
+      .i_started      (started_r),
+      .i_step         (i_engine_step),
+      .i_write_pointer(write_pointer),
+      .o_pointer      (engine_pointer)
+  );
+
   always_comb begin
     if (!started_r) begin
       assume (!i_rst_n);
     end
-    assume (!i_head_pop || (u_fifo.occupancy != '0));
+    assume (!i_head_pop || (u_fifo.unpopped != '0));
     if (u_fifo.record_absorb && record.valid) begin
       assume (record.ec0_seen ? (record.count_ec0 != COUNT_MAX) : (record.count != COUNT_MAX));
     end

@@ -8,7 +8,7 @@ module fv_trigger_matcher_sva
     input trigger_t      i_trigger,
     input trigger_head_t o_head,
     input logic          head_pop,
-    input logic          head_valid,
+    input logic          fifo_empty,
     input logic          record_waiting
 );
 
@@ -19,12 +19,13 @@ module fv_trigger_matcher_sva
 
   // ACCEPTED L1IDS
   // An uncorrectable entry leaves as one flagged frame whatever it held, so the check stops there
-  // and starts again from the next empty FIFO.
+  // and starts again from the next empty FIFO. The FIFO counts as empty from its pointers, because
+  // the head valid shows a new entry only a cycle after its write.
   logic [L1ID_W-1:0] accepted   [$];
   logic              tracking_r;
   logic              drained;
 
-  assign drained = !head_valid && !head_pop && !record_waiting;
+  assign drained = fifo_empty && !head_pop && !record_waiting;
 
   // FRAMES OF THE POPPED HEAD
   int   head_frames;
@@ -83,6 +84,6 @@ bind fv_trigger_matcher fv_trigger_matcher_sva u_trigger_matcher_sva (
     .i_trigger      (i_trigger),
     .o_head         (o_head),
     .head_pop       (head_pop),
-    .head_valid     (head_valid),
+    .fifo_empty     (u_fifo.unpopped == '0),
     .record_waiting (u_fifo.record_waiting)
 );

@@ -16,12 +16,12 @@ record_cover: depth 45
 smtbmc yices
 
 [script]
-entries_model: read_slang -DSYNTHESIS fv_pkg.sv fv_tmr_reg.sv fv_ram_flop.sv formal_secded_clean.sv fv_matcher_pkg.sv fv_overflow_record.sv fv_trigger_fifo.sv fv_trigger_head.sv formal_trigger_entries.sv --top formal_trigger_entries
+entries_model: read_slang -DSYNTHESIS fv_pkg.sv fv_tmr_reg.sv fv_ram_flop.sv formal_secded_clean.sv fv_matcher_pkg.sv fv_overflow_record.sv fv_trigger_fifo.sv fv_trigger_head.sv formal_engine_pointers.sv formal_trigger_entries.sv --top formal_trigger_entries
 entries_model: prep -top formal_trigger_entries
-entries_model: select -assert-count 13 t:$check r:FLAVOR=assert %i
-record_model: read_slang -DSYNTHESIS fv_pkg.sv fv_tmr_reg.sv fv_ram_flop.sv formal_secded_clean.sv fv_matcher_pkg.sv fv_overflow_record.sv fv_trigger_fifo.sv formal_trigger_record.sv --top formal_trigger_record
+entries_model: select -assert-count 20 t:$check r:FLAVOR=assert %i
+record_model: read_slang -DSYNTHESIS fv_pkg.sv fv_tmr_reg.sv fv_ram_flop.sv formal_secded_clean.sv fv_matcher_pkg.sv fv_overflow_record.sv fv_trigger_fifo.sv formal_engine_pointers.sv formal_trigger_record.sv --top formal_trigger_record
 record_model: prep -top formal_trigger_record
-record_model: select -assert-count 14 t:$check r:FLAVOR=assert %i
+record_model: select -assert-count 18 t:$check r:FLAVOR=assert %i
 
 [files]
 rtl/fv_pkg.sv
@@ -32,5 +32,6 @@ rtl/matcher/fv_matcher_pkg.sv
 rtl/matcher/fv_overflow_record.sv
 rtl/matcher/fv_trigger_fifo.sv
 rtl/matcher/fv_trigger_head.sv
+dv/formal/trigger_order/formal_engine_pointers.sv
 dv/formal/trigger_order/formal_trigger_entries.sv
 dv/formal/trigger_order/formal_trigger_record.sv
