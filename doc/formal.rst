@@ -48,15 +48,19 @@ Environment
 -----------
 
 Every proof except tmr_reg and secded starts in reset and ties the three reset chains to the voted
+reset. The run flag equals the voted reset, as in the chip. The ring proof builds it from release
+chains that lead the reset by one cycle, and the units that take the flag as a port get the voted
 reset. Inputs not named here are free.
 
 * The ring banks return free data, and the index may answer a retire request with any pointer and
-  flags.
+  flags. The full flag is a register, so the ring proof also shows that it is set exactly when the
+  occupancy equals the ring size.
 * In the credits proof a ring read returns two cycles after acceptance, the reader pops only a
   word that is present, and the credit comes back one cycle later through a triplicated register
   as in the builder.
 * In the trigger_order proofs the builder pops only a held entry (a valid, closed head in the
-  entries task). L1IDs come from a counter that restarts after an EC0, which applies after a
+  entries task). The four engine pointers start at zero and step by at most one entry a cycle, at
+  any time, but never past the write pointer. The proofs show that the FIFO never laps an engine. L1IDs come from a counter that restarts after an EC0, which applies after a
   trigger in the same cycle. A record counts at most 4,095 triggers, where its counts saturate.
   Triggers that a record counts after a second EC0 are flagged by design, so their L1IDs are not
   checked.
@@ -84,5 +88,6 @@ Bind module                 Bound into              Testbench         Proof
 
 The twins check every address, word and trigger where the proofs watch one. The engine twin counts
 the words it has sent and not had back, because the event FIFO is not in the matcher testbench.
-The trigger twin keeps the accepted L1IDs in a queue. After an uncorrectable entry, which leaves as
-one flagged frame, it resumes at the next empty FIFO.
+The trigger twin keeps the accepted L1IDs in a queue and takes the FIFO as empty from its
+pointers, because the head shows a new entry a cycle after its write. After an uncorrectable entry,
+which leaves as one flagged frame, it resumes at the next empty FIFO.
