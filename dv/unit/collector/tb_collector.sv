@@ -1108,6 +1108,10 @@ module tb_collector;
     configuration.late_bound = LATE_BOUND_W'(late_bound_setting);
     rst_n = 1'b0;
     rst_tmr_n = '0;
+    // The run flags have no reset. Their copies start low, as after a reset pin held low before
+    // the first edge, so the column FIFO write enables are known from that edge on.
+    u_readout.u_run_flag.run_r = '0;
+    u_collector.u_run_flag.run_r = '0;
     timebase = '0;
     fe_hit = '0;
     fe_toa = '0;
