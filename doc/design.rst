@@ -520,7 +520,7 @@ Signal              From, to            Timing
                                         leaves
 ``head``            matcher, builder    registered head, ``head_pop`` registered
 ``count_steps``     all,                up to 15 per counter and cycle, summed
-                    configuration       and clamped in ``fv_roc_top``
+                    configuration       at full width in ``fv_roc_top``
 ==================  ==================  ============================================
 
 **Event FIFO credits.** Each engine starts with 32 credits (``EVENT_DEPTH``). It takes one for each

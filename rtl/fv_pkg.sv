@@ -353,6 +353,13 @@ package fv_pkg;
 
   typedef logic [COUNTERS-1:0][COUNT_STEP_W-1:0] count_steps_t;
 
+  // Summed steps are kept at full width, because the column readout and the quadrants step the
+  // late-hit counter in the same cycle. The width also holds the configuration mismatch step.
+  localparam int COUNT_SOURCES = 4 + 2 * QUADRANTS;  // four units, a collector and ring per quadrant
+  localparam int COUNT_SUM_W = COUNT_STEP_W + $clog2(COUNT_SOURCES);
+
+  typedef logic [COUNTERS-1:0][COUNT_SUM_W-1:0] count_sums_t;
+
   // SECDED CODE WIDTH: Hamming check bits plus overall parity
   function automatic int secded_code_w(input int data_w);
     int checks;

@@ -34,7 +34,7 @@ module fv_roc_top
   count_steps_t [ QUADRANTS-1:0]                       steps_ring;
   count_steps_t                                        steps_matcher;
   count_steps_t                                        steps_builder;
-  count_steps_t                                        steps_all;
+  count_sums_t                                         steps_all;
 
   // TRIGGERS
   logic                                                trigger_valid;
@@ -261,11 +261,7 @@ module fv_roc_top
   );
 
   // COUNTER STEPS
-  // Quadrant units step the same counters, so the steps are added and clamped to the step width.
-  localparam int STEP_SOURCES = 4 + 2 * QUADRANTS;
-  localparam int STEP_SUM_W = COUNT_STEP_W + $clog2(STEP_SOURCES);
-
-  count_steps_t [STEP_SOURCES-1:0] step_sources;
+  count_steps_t [COUNT_SOURCES-1:0] step_sources;
 
   always_comb begin
     step_sources[0] = steps_timing;
@@ -280,13 +276,10 @@ module fv_roc_top
 
   always_comb begin
     for (int counter = 0; counter < COUNTERS; counter++) begin
-      logic [STEP_SUM_W-1:0] sum;
-      sum = '0;
-      for (int source = 0; source < STEP_SOURCES; source++) begin
-        sum = sum + STEP_SUM_W'(step_sources[source][counter]);
+      steps_all[counter] = '0;
+      for (int source = 0; source < COUNT_SOURCES; source++) begin
+        steps_all[counter] = steps_all[counter] + COUNT_SUM_W'(step_sources[source][counter]);
       end
-      steps_all[counter] = (sum > STEP_SUM_W'({COUNT_STEP_W{1'b1}})) ? {COUNT_STEP_W{1'b1}}
-          : sum[COUNT_STEP_W-1:0];
     end
   end
 

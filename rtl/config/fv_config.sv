@@ -3,22 +3,22 @@ module fv_config
   import fv_pkg::*;
   import fv_config_pkg::*;
 (
-    input  logic                               i_clk,
-    input  logic                               i_rst_n,
-    input  logic         [TMR_COPIES-1:0]      i_rst_tmr_n,
+    input  logic                              i_clk,
+    input  logic                              i_rst_n,
+    input  logic        [TMR_COPIES-1:0]      i_rst_tmr_n,
     // Only the phase is read, to count crossings for the search late bound.
     /* verilator lint_off UNUSEDSIGNAL */
-    input  timebase_t                          i_timebase,
+    input  timebase_t                         i_timebase,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  logic         [           2:0]      i_i2c_address,
-    input  logic                               i_scl,
-    input  logic                               i_sda,
-    output logic                               o_sda_oe,
-    input  count_steps_t                       i_count_steps,
-    input  logic         [    PIXELS-1:0][7:0] i_lost_count,
-    output logic                               o_lost_clear,
-    input  logic                               i_busy,
-    output config_t                            o_config
+    input  logic        [           2:0]      i_i2c_address,
+    input  logic                              i_scl,
+    input  logic                              i_sda,
+    output logic                              o_sda_oe,
+    input  count_sums_t                       i_count_steps,
+    input  logic        [    PIXELS-1:0][7:0] i_lost_count,
+    output logic                              o_lost_clear,
+    input  logic                              i_busy,
+    output config_t                           o_config
 );
 
   localparam int TMR_REGISTERS = 2 + 2 * COLUMNS;
@@ -227,14 +227,14 @@ module fv_config
 
   // COUNTERS AND STATUS
   // The unit counts its own triplication mismatches, since it has no step output.
-  count_steps_t                               steps;
-  logic         [COUNTERS-1:0][COUNTER_W-1:0] counters;
-  logic         [STICKY_W-1:0]                sticky;
+  count_sums_t                               steps;
+  logic        [COUNTERS-1:0][COUNTER_W-1:0] counters;
+  logic        [STICKY_W-1:0]                sticky;
 
   always_comb begin
     steps = i_count_steps;
-    steps[COUNT_TMR_CONFIG] = steps[COUNT_TMR_CONFIG] |
-        COUNT_STEP_W'((|mismatch) || target_mismatch);
+    steps[COUNT_TMR_CONFIG] = steps[COUNT_TMR_CONFIG] +
+        COUNT_SUM_W'((|mismatch) || target_mismatch);
   end
 
   fv_status_counters u_counters (

@@ -3,20 +3,20 @@ module fv_status_counters
   import fv_pkg::*;
   import fv_config_pkg::*;
 (
-    input  logic                                       i_clk,
-    input  logic                                       i_rst_n,
-    input  count_steps_t                               i_count_steps,
-    input  logic                                       i_clear_counters,
-    input  logic                                       i_clear_sticky,
-    output logic         [COUNTERS-1:0][COUNTER_W-1:0] o_counters,
-    output logic         [STICKY_W-1:0]                o_sticky
+    input  logic                                      i_clk,
+    input  logic                                      i_rst_n,
+    input  count_sums_t                               i_count_steps,
+    input  logic                                      i_clear_counters,
+    input  logic                                      i_clear_sticky,
+    output logic        [COUNTERS-1:0][COUNTER_W-1:0] o_counters,
+    output logic        [STICKY_W-1:0]                o_sticky
 );
 
   localparam logic [COUNTER_W-1:0] COUNTER_FULL = '1;
 
   // STEPS
-  // The steps are registered on entry, because they arrive as an OR over every unit.
-  count_steps_t steps_r;
+  // The steps are registered on entry, because they arrive as a sum over every unit.
+  count_sums_t steps_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin

@@ -64,24 +64,24 @@ module tb_i2c;
   localparam int CHIP_ID_VALUE = 'hF5C0;
 
   // DUT
-  logic                               clk = 1'b0;
-  logic                               rst_n;
-  logic         [TMR_COPIES-1:0]      rst_tmr_n;
-  timebase_t                          timebase;
-  logic         [           2:0]      pins;
-  wire                                scl;
-  wire                                sda;
-  logic                               sda_oe;
-  count_steps_t                       count_steps;
-  logic         [    PIXELS-1:0][7:0] lost_count;
-  logic                               lost_clear;
-  logic                               busy;
-  config_t                            cfg;
+  logic                              clk = 1'b0;
+  logic                              rst_n;
+  logic        [TMR_COPIES-1:0]      rst_tmr_n;
+  timebase_t                         timebase;
+  logic        [           2:0]      pins;
+  wire                               scl;
+  wire                               sda;
+  logic                              sda_oe;
+  count_sums_t                       count_steps;
+  logic        [    PIXELS-1:0][7:0] lost_count;
+  logic                              lost_clear;
+  logic                              busy;
+  config_t                           cfg;
 
-  logic                               master_scl_low = 1'b0;
-  logic                               master_sda_low = 1'b0;
-  logic                               spike_scl = 1'b0;
-  logic                               spike_sda = 1'b0;
+  logic                              master_scl_low = 1'b0;
+  logic                              master_sda_low = 1'b0;
+  logic                              spike_scl = 1'b0;
+  logic                              spike_sda = 1'b0;
 
   assign scl = !master_scl_low ^ spike_scl;
   assign sda = !(master_sda_low || sda_oe) ^ spike_sda;
@@ -236,7 +236,7 @@ module tb_i2c;
     model_sticky  = model_clear_sticky ? '0 : (model_sticky | next_sticky);
     model_counter = next_counter;
     for (int k = 0; k < COUNTERS; k++) model_step_r[k] = int'(count_steps[k]);
-    if (upset_now || chain_held) model_step_r[COUNT_TMR_CONFIG] |= 1;
+    if (upset_now || chain_held) model_step_r[COUNT_TMR_CONFIG] += 1;
 
     // clear pulses last one cycle
     model_clear_counters = 0;
@@ -336,6 +336,8 @@ module tb_i2c;
   bit random_steps = 0;
   int step_counter = -1;  // counter stepped in every cycle, or -1
   int step_size = 1;
+  bit sum_sources = 0;
+  count_steps_t source_steps[COUNT_SOURCES];  // steps of each unit, added up as at the top level
   int phase_period = 2;  // cycles per crossing
   int phase_count = 0;
 
@@ -346,10 +348,17 @@ module tb_i2c;
     count_steps = '0;
     if (random_steps) begin
       for (int k = 0; k < COUNTERS; k++) begin
-        if ($urandom_range(15) == 0) count_steps[k] = COUNT_STEP_W'($urandom_range(15));
+        if ($urandom_range(15) == 0) count_steps[k] = COUNT_SUM_W'($urandom_range(15));
       end
     end
-    if (step_counter >= 0) count_steps[step_counter] = COUNT_STEP_W'(step_size);
+    if (step_counter >= 0) count_steps[step_counter] = COUNT_SUM_W'(step_size);
+    if (sum_sources) begin
+      foreach (source_steps[source]) begin
+        for (int k = 0; k < COUNTERS; k++) begin
+          count_steps[k] += COUNT_SUM_W'(source_steps[source][k]);
+        end
+      end
+    end
   end
 
   // I2C MASTER
@@ -1093,6 +1102,50 @@ module tb_i2c;
     settle();
   endtask
 
+  task automatic test_step_sums();
+    int cycles = 7;
+    int expected[COUNTERS];
+    int data[$];
+    bit acked;
+    int bad;
+    $display("steps of several units in one cycle");
+    write_register(A_CLEAR, 1);
+    @(negedge clk);
+
+    // column at its largest step and every quadrant on the same counters
+    foreach (source_steps[source]) source_steps[source] = '0;
+    source_steps[1][COUNT_LATE_HITS] = '1;
+    source_steps[1][COUNT_TMR_COLLECTOR] = 1;
+    for (int quadrant = 0; quadrant < QUADRANTS; quadrant++) begin
+      source_steps[4+quadrant][COUNT_LATE_HITS] = 1;
+      source_steps[4+quadrant][COUNT_TMR_COLLECTOR] = 1;
+      source_steps[4+QUADRANTS+quadrant][COUNT_DROPPED_HITS] = 1;
+    end
+    foreach (source_steps[source]) source_steps[source][COUNT_FRAMES] = '1;
+
+    foreach (expected[k]) begin
+      expected[k] = 0;
+      foreach (source_steps[source]) expected[k] += cycles * int'(source_steps[source][k]);
+    end
+
+    sum_sources = 1;
+    repeat (cycles) @(negedge clk);
+    sum_sources = 0;
+
+    read_registers(A_COUNTER, COUNTERS, data, acked);
+    check(acked && data.size() == COUNTERS, "counters read after summed steps");
+    bad = 0;
+    foreach (data[k]) begin
+      if (data[k] != expected[k]) begin
+        bad++;
+        $display("  counter %0d read %0d expected %0d", k, data[k], expected[k]);
+      end
+    end
+    check(bad == 0, "every step of every unit counted");
+    write_register(A_CLEAR, 7);
+    settle();
+  endtask
+
   // A crossing lasts 40 cycles here, so a hold of 1,024 crossings spans several transfers.
   task automatic test_search_bound();
     realtime lowered;
@@ -1233,6 +1286,7 @@ module tb_i2c;
     test_bus_conditions();
     test_reset_during_transfer();
     test_counter_snapshot();
+    test_step_sums();
     test_search_bound();
     test_upsets();
     test_bus_speeds();
