@@ -37,7 +37,7 @@ VERILATOR_TB_FLAGS := --binary --timing --assert -Wno-fatal --build-jobs $(JOBS)
 TEST_TIMEOUT ?= 600
 SIM4_SEED ?= 1
 
-.PHONY: all lint test elab synth equiv model mutants tools-present clean FORCE
+.PHONY: all lint test elab synth equiv model mutants coverage tools-present clean FORCE
 all: lint test elab
 
 tools-present:
@@ -95,6 +95,7 @@ TEST_RESULTS := \
 
 # The top-level testbench adds the result of its default suite.
 include dv/tb/top.mk
+include dv/coverage/coverage.mk
 
 # Result words: PASS, FAIL (the test failed), BUILD (it did not build), TIMEOUT.
 define record_run

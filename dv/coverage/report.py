@@ -1,0 +1,224 @@
+import argparse
+import fnmatch
+import re
+import sys
+from collections import defaultdict
+from pathlib import Path
+
+# Arms of a decision as Verilator 5 records them with --coverage-line. An if without an else
+# and a ?: give branch points, the implicit else included. The arms of an if with an else and the
+# items of a case are line points named after the arm.
+ARM_LINE_POINTS = {"if", "elsif", "else", "case"}
+KEY = re.compile(r"\x01([^\x02]+)\x02([^\x01]*)")
+POINT = re.compile(r"^C '(.*)' (\d+)$")
+
+
+class Failure(Exception):
+    pass
+
+
+def read_sources(path):
+    sources = []
+    for line in Path(path).read_text().splitlines():
+        line = line.strip()
+        if line and not line.startswith(("#", "//", "-", "+")):
+            sources.append(line)
+    return sources
+
+
+# EXCLUSIONS
+# One rule a line: file pattern | block, function or line TEXT | reason. A block runs from the
+# line holding TEXT to its matching `endif and a function to the next endfunction. A line rule
+# takes every line holding TEXT.
+def read_exclusions(path, sources):
+    excluded = defaultdict(set)
+    rules = []
+    for number, line in enumerate(Path(path).read_text().splitlines(), 1):
+        if not line.strip() or line.lstrip().startswith("#"):
+            continue
+        fields = [field.strip() for field in line.split("|")]
+        if len(fields) != 3 or not fields[2]:
+            raise Failure(f"{path}:{number}: expected 'files | kind TEXT | reason'")
+        pattern, what, reason = fields
+        kind, _, text = what.partition(" ")
+        if kind not in ("block", "function", "line") or not text:
+            raise Failure(f"{path}:{number}: unknown exclusion '{what}'")
+        matched = 0
+        for source in sources:
+            if not fnmatch.fnmatch(source, pattern):
+                continue
+            lines = Path(source).read_text().splitlines()
+            for index, content in enumerate(lines):
+                if text not in content:
+                    continue
+                matched += 1
+                if kind == "line":
+                    excluded[source].add(index + 1)
+                    continue
+                depth = 0
+                for end in range(index, len(lines)):
+                    directive = lines[end].strip()
+                    if kind == "function":
+                        if directive.startswith("endfunction"):
+                            break
+                        continue
+                    if directive.startswith(("`ifdef", "`ifndef")):
+                        depth += 1
+                    elif directive.startswith("`endif"):
+                        depth -= 1
+                    if depth == 0:
+                        break
+                else:
+                    raise Failure(f"{path}:{number}: no end of the {kind} at {source}:{index + 1}")
+                excluded[source].update(range(index + 1, end + 2))
+        if matched == 0:
+            raise Failure(f"{path}:{number}: rule matches nothing, so it is stale")
+        rules.append(reason)
+    return excluded, rules
+
+
+# VERILATOR_COVERAGE OUTPUT
+def read_info(path, sources, excluded):
+    lines = {source: {} for source in sources}
+    current = None
+    for number, line in enumerate(Path(path).read_text().splitlines(), 1):
+        if line.startswith("SF:"):
+            current = line[3:]
+        elif line.startswith("DA:"):
+            line_number, count = line[3:].split(",")[:2]
+            if current in lines and int(line_number) not in excluded[current]:
+                counts = lines[current]
+                counts[int(line_number)] = max(counts.get(int(line_number), 0), int(count))
+        elif line.startswith(("TN:", "BRDA:", "BRF:", "BRH:", "end_of_record")) or not line:
+            continue
+        else:
+            raise Failure(f"{path}:{number}: unparsed line '{line}'")
+    return lines
+
+
+def read_data(path, sources, excluded):
+    branches = {source: defaultdict(int) for source in sources}
+    covers = defaultdict(int)
+    for number, line in enumerate(Path(path).read_text(errors="replace").splitlines(), 1):
+        if line.startswith("#") or not line:
+            continue
+        match = POINT.match(line)
+        if not match:
+            raise Failure(f"{path}:{number}: unparsed line")
+        keys = dict(KEY.findall(match.group(1)))
+        count = int(match.group(2))
+        kind = keys.get("t")
+        if kind == "user":
+            module = keys.get("page", "").removeprefix("v_user/")
+            covers[f"{module}.{keys.get('o')}"] += count
+            continue
+        source = keys.get("f")
+        if source not in branches or int(keys.get("l", 0)) in excluded[source]:
+            continue
+        if kind == "branch" or (kind == "line" and keys.get("o") in ARM_LINE_POINTS):
+            arm = (int(keys["l"]), keys.get("n"), keys.get("o"))
+            branches[source][arm] += count
+    return branches, covers
+
+
+def ranges(numbers):
+    spans = []
+    for number in sorted(numbers):
+        if spans and number == spans[-1][1] + 1:
+            spans[-1][1] = number
+        else:
+            spans.append([number, number])
+    return [f"{low}" if low == high else f"{low}-{high}" for low, high in spans]
+
+
+def percent(hit, total):
+    return 100.0 * hit / total if total else 0.0
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("--data", required=True)
+    parser.add_argument("--info", required=True)
+    parser.add_argument("--exclusions", required=True)
+    parser.add_argument("--sources", required=True)
+    parser.add_argument("--runs", required=True)
+    parser.add_argument("--target", type=float, required=True)
+    parser.add_argument("--seconds", type=int, default=0)
+    arguments = parser.parse_args()
+
+    problems = []
+    runs = Path(arguments.runs).read_text().splitlines() if Path(arguments.runs).exists() else []
+    failed_runs = [run for run in runs if not run.startswith("PASS")]
+    if not runs:
+        problems.append("no run results")
+    print(f"runs: {len(runs) - len(failed_runs)} passed, {len(failed_runs)} failed")
+    for run in failed_runs:
+        print(f"  {run}")
+        problems.append(f"run failed: {run.split(' (')[0]}")
+
+    try:
+        for path in (arguments.data, arguments.info):
+            if not Path(path).exists():
+                raise Failure(f"missing {path}")
+        sources = read_sources(arguments.sources)
+        excluded, rules = read_exclusions(arguments.exclusions, sources)
+        lines = read_info(arguments.info, sources, excluded)
+        branches, covers = read_data(arguments.data, sources, excluded)
+    except Failure as failure:
+        print(f"coverage: FAIL ({failure})")
+        return 1
+
+    line_total = sum(len(counts) for counts in lines.values())
+    line_hit = sum(1 for counts in lines.values() for count in counts.values() if count)
+    branch_total = sum(len(arms) for arms in branches.values())
+    branch_hit = sum(1 for arms in branches.values() for count in arms.values() if count)
+    line_figure = percent(line_hit, line_total)
+    branch_figure = percent(branch_hit, branch_total)
+
+    print(f"\nRTL of {arguments.sources}, {len(sources)} files, "
+          f"{sum(len(numbers) for numbers in excluded.values())} source lines excluded "
+          f"by {len(rules)} rules")
+    print(f"lines     {line_figure:6.2f}% ({line_hit} of {line_total})")
+    print(f"branches  {branch_figure:6.2f}% ({branch_hit} of {branch_total})")
+    print("A branch is one arm of an if, else if, else, case item or ?: operator, the implicit "
+          "else\nof an if without one included, counted once over all instances of its module.")
+    for name, figure in (("lines", line_figure), ("branches", branch_figure)):
+        if figure < arguments.target:
+            problems.append(f"{name} {figure:.2f}% below {arguments.target:g}%")
+
+    # HOLES
+    print("\nfile                                       lines missed  branches missed  "
+          "missed lines")
+    holes = []
+    for source in sources:
+        missed_lines = [number for number, count in lines[source].items() if not count]
+        missed_arms = [arm for arm, count in branches[source].items() if not count]
+        if missed_lines or missed_arms:
+            holes.append((len(missed_lines) + len(missed_arms), source, missed_lines, missed_arms))
+    for _, source, missed_lines, missed_arms in sorted(holes, reverse=True):
+        spans = ranges(set(missed_lines) | {arm[0] for arm in missed_arms})
+        shown = ", ".join(spans[:10]) + (", ..." if len(spans) > 10 else "")
+        print(f"{source:44} {len(missed_lines):5} of {len(lines[source]):<5} "
+              f"{len(missed_arms):4} of {len(branches[source]):<5}  {shown}")
+
+    # COVER POINTS
+    missed_points = sorted(name for name, count in covers.items() if not count)
+    print(f"\ncover points: {len(covers) - len(missed_points)} of {len(covers)} hit")
+    if not covers:
+        problems.append("no cover points in the data")
+    for name in missed_points:
+        print(f"  not hit: {name}")
+    if missed_points:
+        problems.append(f"{len(missed_points)} cover points not hit")
+
+    if arguments.seconds:
+        print(f"\nwall time {arguments.seconds} s")
+    if problems:
+        print("coverage: FAIL (" + "; ".join(problems) + ")")
+        return 1
+    print("coverage: PASS")
+    return 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
