@@ -4,7 +4,8 @@
 COVERAGE_BUILD := $(BUILD)/coverage
 COVERAGE_FLAGS := --coverage-line --coverage-user dv/coverage/coverage.vlt
 COVERAGE_LIST := dv/coverage/cover.f
-COVERAGE_SOURCES := $(COVERAGE_LIST) dv/coverage/coverage.vlt $(shell cat $(COVERAGE_LIST) 2> /dev/null)
+COVERAGE_SOURCES := $(COVERAGE_LIST) dv/coverage/coverage.vlt \
+  $(shell cat $(COVERAGE_LIST) 2> /dev/null)
 COVERAGE_EXCLUSIONS := dv/coverage/exclusions.txt
 COVERAGE_TARGET ?= 90
 VERILATOR_COVERAGE ?= verilator_coverage
@@ -17,11 +18,12 @@ COVERAGE_TOP_DATA := $(COVERAGE_TOP_DIR)/data
 
 # UNIT RUNS
 # Built and run as make test does, with the coverage options and the bind modules added. A run
-# that stops on an error writes no data.
+# that stops on an error writes no data. The unit builds run at a lower priority, because the
+# top-level build and its suite take longest and decide the wall time.
 $(COVERAGE_BUILD)/unit/%/result: $(COVERAGE_SOURCES) FORCE
 	@mkdir -p $(@D)
 	@rm -f $(@D)/coverage.dat
-	@if $(VERILATOR) $(VERILATOR_TB_FLAGS) $(COVERAGE_FLAGS) --Mdir $(@D)/verilator \
+	@if nice -n 10 $(VERILATOR) $(VERILATOR_TB_FLAGS) $(COVERAGE_FLAGS) --Mdir $(@D)/verilator \
 	    -f dv/unit/$*.f -f $(COVERAGE_LIST) --top-module $(notdir $*) -o $(notdir $*) \
 	    > $(@D)/build.log 2>&1; then \
 	  $(call record_run,$* coverage,$(@D)/verilator/$(notdir $*) \
@@ -47,20 +49,25 @@ $(COVERAGE_TOP_DIR)/result: FORCE
 	  status=0; FV_COVERAGE_DIR=$(COVERAGE_TOP_DATA) timeout $(TOP_TIMEOUT) \
 	    $(COVERAGE_TOP_BINARY) -j $(JOBS) > $(@D)/run.log 2>&1 || status=$$?; \
 	  if [ $$status -eq 0 ]; then echo "PASS top-level suite coverage" > $@; \
-	  elif [ $$status -eq 124 ]; then echo "TIMEOUT top-level suite coverage (see $(@D)/run.log)" > $@; \
+	  elif [ $$status -eq 124 ]; then \
+	    echo "TIMEOUT top-level suite coverage (see $(@D)/run.log)" > $@; \
 	  else echo "FAIL top-level suite coverage (exit $$status, see $(@D)/run.log)" > $@; fi; \
 	else \
 	  echo "BUILD top-level suite coverage (see $(@D)/build.log)" > $@; \
 	fi
 
 # MERGE AND REPORT
-# Every run is merged, then the report keeps the files under rtl/ and applies the exclusions.
+# Every run is merged, then the report keeps the files of the synthesis list and applies the
+# exclusions. A run that left no result line is reported as missing.
 coverage: tools-present
-	@command -v $(VERILATOR_COVERAGE) > /dev/null || { echo "missing tool: $(VERILATOR_COVERAGE)"; exit 1; }
+	@command -v $(VERILATOR_COVERAGE) > /dev/null || \
+	  { echo "missing tool: $(VERILATOR_COVERAGE)"; exit 1; }
 	@rm -f $(COVERAGE_BUILD)/merged.dat $(COVERAGE_BUILD)/merged.info $(COVERAGE_BUILD)/report.txt
 	@started=$$(date +%s); \
-	$(MAKE) -j $(JOBS) $(COVERAGE_TOP_DIR)/result $(COVERAGE_UNIT_RESULTS); \
-	cat $(COVERAGE_UNIT_RESULTS) $(COVERAGE_TOP_DIR)/result > $(COVERAGE_BUILD)/runs.txt; \
+	$(MAKE) -j $(JOBS) $(COVERAGE_TOP_DIR)/result $(COVERAGE_UNIT_RESULTS) || true; \
+	for result in $(COVERAGE_UNIT_RESULTS) $(COVERAGE_TOP_DIR)/result; do \
+	  cat $$result 2> /dev/null || echo "MISSING $$result"; \
+	done > $(COVERAGE_BUILD)/runs.txt; \
 	data=$$(ls $(COVERAGE_UNIT_RESULTS:%/result=%/coverage.dat) $(COVERAGE_TOP_DATA)/*.dat \
 	  2> /dev/null || true); \
 	if [ -n "$$data" ]; then \

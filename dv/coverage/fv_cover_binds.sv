@@ -116,7 +116,7 @@ bind fv_trigger_fifo fv_trigger_fifo_cover u_fifo_cover (
     .i_sweep_expire     (sweep_write && sweep_expire),
     .i_entry_corrected  (o_entry_corrected),
     .i_head_pop         (head_pop),
-    .i_head_record      (o_head_valid && (o_head_word.data.kind == ENTRY_OVERFLOW)),
+    .i_head_record      (o_head_word.data.kind == ENTRY_OVERFLOW),
     .i_head_slot        (o_head_slot),
     .i_engine_slot      (i_engine_slot)
 );

@@ -56,7 +56,8 @@ module fv_trigger_fifo_cover
 
   // WINDOW SETTINGS
   window_before_0 :
-  cover property (@(posedge i_clk) disable iff (!i_rst_n) i_trigger_valid && (i_window_before == 0));
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_trigger_valid && (i_window_before == 0));
   window_before_7 :
   cover property (@(posedge i_clk) disable iff (!i_rst_n)
       i_trigger_valid && (i_window_before == WINDOW_W'(WINDOW_MAX)));

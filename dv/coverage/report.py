@@ -27,9 +27,10 @@ def read_sources(path):
 
 
 # EXCLUSIONS
-# One rule a line: file pattern | block, function or line TEXT | reason. A block runs from the
-# line holding TEXT to its matching `endif and a function to the next endfunction. A line rule
-# takes every line holding TEXT.
+# One rule a line: file pattern | block TEXT, function NAME or line TEXT | reason. A block runs
+# from the line holding TEXT to its matching `endif, a function from its declaration to its
+# endfunction. A line rule takes every line holding TEXT. File patterns are matched with fnmatch,
+# whose * also matches folders.
 def read_exclusions(path, sources):
     excluded = defaultdict(set)
     rules = []
@@ -49,7 +50,10 @@ def read_exclusions(path, sources):
                 continue
             lines = Path(source).read_text().splitlines()
             for index, content in enumerate(lines):
-                if text not in content:
+                if kind == "function":
+                    if not re.search(rf"\bfunction\b.*\b{re.escape(text)}\s*\(", content):
+                        continue
+                elif text not in content:
                     continue
                 matched += 1
                 if kind == "line":
@@ -209,7 +213,7 @@ def main():
     for name in missed_points:
         print(f"  not hit: {name}")
     if missed_points:
-        problems.append(f"{len(missed_points)} cover points not hit")
+        problems.append(f"cover points not hit: {len(missed_points)}")
 
     if arguments.seconds:
         print(f"\nwall time {arguments.seconds} s")

@@ -1,0 +1,384 @@
+Test plan
+=========
+
+Every unit has a testbench of its own that checks it against a model of the unit, and the
+top-level suite runs the whole chip against the transaction-level model. We judge how far these
+tests reach in two ways. Line and branch coverage show which RTL the tests have run, and cover
+points show that each mode, flag, corner case and design-review case of the specification has
+actually happened in some test. ``make coverage`` measures both and fails if either falls short.
+
+Line and branch coverage
+------------------------
+
+The simulator's line coverage is collected over every unit testbench, built and run as
+``make test`` runs it, and over the default top-level suite. Each run has a coverage build of its
+own below ``build/coverage``, so the builds of ``make test`` are not touched. The runs are merged
+and measured on the RTL of the synthesis file list (``rtl/fv_roc.f``) only. Testbenches, the SRAM
+simulation model and the PDK models do not count.
+
+A line is covered when any statement on it has run. A branch is one arm of an ``if``,
+``else if``, ``else``, ``case`` item or ``?:`` operator, and an ``if`` without an ``else`` has an
+implicit empty arm that counts too. A case without a default has no arm for the fall-through.
+Each arm is counted once over all instances of its module and is covered when any instance took
+it.
+
+The target is 90% for lines and for branches.
+
+Every exclusion is a rule in ``dv/coverage/exclusions.txt`` with its reason. Only three reasons are
+accepted:
+
+* code that is unreachable by construction,
+* assertion-only code, which includes everything under ```ifndef SYNTHESIS``,
+* a reset value that no test can observe.
+
+Code is not excluded because it is hard to reach. A rule that matches nothing fails the run, to
+avoid rules that outlive the code they name.
+
+Cover points
+------------
+
+Cover points are SVA ``cover property`` statements in bind modules under ``dv/coverage``. They are
+compiled into the coverage builds only and are counted in the same data as the lines. A point is
+named by its bind module and label, and it is hit when any instance in any run has seen it. A
+point that is never hit fails ``make coverage``, and so does a point whose test is still to be
+written. Its row then names the test that is missing.
+
+Points bound into a unit are counted in its own testbench as well as in the top-level suite.
+Top-level tests are named as in ``dv/tb``, unit tests by their testbench and test name.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 38 38
+
+   * - Requirement
+     - Point
+     - Test that reaches it
+   * - Latency 16
+     - ``fv_timing_cover.latency_16``
+     - top-level ``header_latency``, timing testbench
+   * - Latency 480
+     - ``fv_timing_cover.latency_480``
+     - top-level ``target`` and every test on the default setup
+   * - Window before 0
+     - ``fv_trigger_fifo_cover.window_before_0``
+     - matcher testbench
+   * - Window before 7
+     - ``fv_trigger_fifo_cover.window_before_7``
+     - top-level ``tag_wrap``, ``expiry`` and ``overflow_ec0``, matcher testbench
+   * - Window after 0
+     - ``fv_trigger_fifo_cover.window_after_0``
+     - matcher testbench
+   * - Window after 7
+     - ``fv_trigger_fifo_cover.window_after_7``
+     - top-level ``tag_wrap``, ``expiry`` and ``header_latency``, matcher testbench
+   * - Late bound 0
+     - ``fv_quadrant_collector_cover.late_bound_0``
+     - top-level ``late_bound_change``, collector testbench
+   * - Late bound 15
+     - ``fv_quadrant_collector_cover.late_bound_15``
+     - top-level ``late_bound_change`` and ``header_latency``, collector testbench
+   * - Search late bound 0
+     - ``fv_trigger_fifo_cover.search_late_bound_0``
+     - top-level ``late_bound_change``
+   * - Search late bound 15
+     - ``fv_trigger_fifo_cover.search_late_bound_15``
+     - top-level ``late_bound_change`` and ``header_latency``
+   * - 320 Mb/s
+     - ``fv_framer_cover.frame_at_320``
+     - top-level ``smoke``, ``random_1pct`` and ``overflow_ec0``, builder testbench
+   * - 640 Mb/s
+     - ``fv_framer_cover.frame_at_640``
+     - top-level ``smoke`` and ``random_2pct``, builder testbench
+   * - 1,280 Mb/s
+     - ``fv_framer_cover.frame_at_1280``
+     - top-level ``target``, builder testbench
+   * - External trigger
+     - ``fv_timing_cover.source_external``
+     - top-level ``smoke`` and ``target``, timing testbench
+   * - Self-trigger
+     - ``fv_timing_cover.source_self``
+     - top-level ``self_trigger``, timing testbench
+   * - Calibration trigger
+     - ``fv_timing_cover.source_calibration``
+     - top-level ``calibration``, timing testbench
+   * - Status bit 0, overflow
+     - ``fv_framer_cover.status_overflow``
+     - top-level ``overflow_ec0``, builder ``overflow_records``
+   * - Status bit 1, dropped
+     - ``fv_framer_cover.status_dropped``
+     - top-level ``ring_overflow``, builder testbench
+   * - Status bit 2, late
+     - ``fv_framer_cover.status_late``
+     - top-level ``late_bound_change`` and ``calibration``, builder testbench
+   * - Status bit 3, expired
+     - ``fv_framer_cover.status_expired``
+     - top-level ``expiry``, ``first_access`` and ``latency_change``, builder
+       ``expired_while_sending``
+   * - Status bit 4, index error
+     - ``fv_framer_cover.status_index_error``
+     - builder testbench only
+   * - Status bit 5, hit error
+     - ``fv_framer_cover.status_hit_error``
+     - builder ``event_word_errors`` and ``held_hit_upsets``
+   * - Status bit 6, link reset
+     - ``fv_framer_cover.status_link_reset``
+     - top-level ``link_reset`` and ``ec0_link_reset``, builder ``link_reset_mid_frame_rate*``
+   * - Status bit 7, slot mismatch
+     - ``fv_framer_cover.status_slot_mismatch``
+     - builder ``slot_mismatch_realign``
+   * - Status bit 8, entry error
+     - ``fv_framer_cover.status_entry_error``
+     - builder testbench only
+   * - Status bit 9, EC0 overflow
+     - ``fv_framer_cover.status_ec0_overflow``
+     - top-level ``overflow_ec0``, builder testbench
+   * - Status bit 12, quadrant 0
+     - ``fv_framer_cover.status_quadrant_0``
+     - top-level ``expiry``, ``ring_overflow`` and ``late_bound_change``, builder testbench
+   * - Status bit 13, quadrant 1
+     - ``fv_framer_cover.status_quadrant_1``
+     - top-level ``expiry``, ``ring_overflow`` and ``late_bound_change``, builder testbench
+   * - Status bit 14, quadrant 2
+     - ``fv_framer_cover.status_quadrant_2``
+     - top-level ``expiry``, ``ring_overflow`` and ``late_bound_change``, builder testbench
+   * - Status bit 15, quadrant 3
+     - ``fv_framer_cover.status_quadrant_3``
+     - top-level ``calibration``, ``expiry`` and ``ring_overflow``, builder testbench
+   * - Counter 0, hit corrected
+     - ``fv_steps_cover.hit_corrected``
+     - top-level ``upsets``, matcher "single and double upsets in stored hits"
+   * - Counter 1, hit uncorrectable
+     - ``fv_steps_cover.hit_uncorrectable``
+     - matcher "single and double upsets in stored hits"
+   * - Counter 2, index corrected
+     - ``fv_steps_cover.index_corrected``
+     - top-level ``upsets``, collector testbench
+   * - Counter 3, index uncorrectable
+     - ``fv_steps_cover.index_uncorrectable``
+     - collector testbench
+   * - Counter 4, event word corrected
+     - ``fv_steps_cover.event_corrected``
+     - top-level ``upsets_flop_ram``, builder ``event_word_errors``
+   * - Counter 5, event word uncorrectable
+     - ``fv_steps_cover.event_uncorrectable``
+     - builder ``event_word_errors`` and ``held_hit_upsets``
+   * - Counter 6, trigger entry corrected
+     - ``fv_steps_cover.entry_corrected``
+     - top-level ``upsets_flop_ram``, matcher "single upset in a trigger FIFO entry"
+   * - Counter 7, trigger entry uncorrectable
+     - ``fv_steps_cover.entry_uncorrectable``
+     - matcher double-upset cases
+   * - Counter 8, command corrected
+     - ``fv_steps_cover.command_corrected``
+     - top-level ``command_errors`` and ``upsets``, timing testbench
+   * - Counter 9, command error
+     - ``fv_steps_cover.command_error``
+     - top-level ``command_errors``, timing testbench
+   * - Counter 10, command reserved
+     - ``fv_steps_cover.command_reserved``
+     - top-level ``command_errors``, timing testbench
+   * - Counter 11, mismatch in timing
+     - ``fv_steps_cover.mismatch_timing``
+     - top-level ``upsets``, timing testbench
+   * - Counter 12, mismatch in the collector
+     - ``fv_steps_cover.mismatch_collector``
+     - top-level ``upsets``, collector testbench
+   * - Counter 13, mismatch in the ring
+     - ``fv_steps_cover.mismatch_ring``
+     - top-level ``upsets``, ring ``upsets``
+   * - Counter 14, mismatch in the matcher
+     - ``fv_steps_cover.mismatch_matcher``
+     - top-level ``upsets``, matcher "upsets in triplicated state"
+   * - Counter 15, mismatch in the builder
+     - ``fv_steps_cover.mismatch_builder``
+     - top-level ``upsets``, builder ``triplicated_state_upsets``
+   * - Counter 16, mismatch in the configuration
+     - ``fv_config_cover.mismatch_config``
+     - top-level ``upsets``, I2C testbench
+   * - Counter 17, BC0 off orbit
+     - ``fv_steps_cover.bc0_off_orbit``
+     - top-level ``bc0_off_orbit``, timing testbench
+   * - Counter 18, strobe error
+     - ``fv_steps_cover.strobe_error``
+     - timing testbench only
+   * - Counter 19, dropped hits
+     - ``fv_steps_cover.dropped_hits``
+     - top-level ``ring_overflow``, ring ``ring_full``
+   * - Counter 20, late hits
+     - ``fv_steps_cover.late_hits``
+     - top-level ``calibration`` and ``late_bound_change``, collector testbench
+   * - Counter 21, lost second hits
+     - ``fv_steps_cover.lost_hits``
+     - top-level ``target``, collector testbench
+   * - Counter 22, ignored L1As
+     - ``fv_steps_cover.ignored_l1a``
+     - top-level ``self_trigger``, timing testbench
+   * - Counter 23, triggers in overflow records
+     - ``fv_steps_cover.overflow_triggers``
+     - top-level ``overflow_ec0``, matcher "full trigger FIFO and overflow record"
+   * - Counter 24, expired triggers
+     - ``fv_steps_cover.expired_triggers``
+     - top-level ``expiry``, matcher "expiry at age 960"
+   * - Counter 25, slot mismatches
+     - ``fv_steps_cover.slot_mismatch``
+     - builder ``slot_mismatch_realign``
+   * - Counter 26, accepted triggers
+     - ``fv_steps_cover.triggers``
+     - top-level ``smoke``, matcher testbench
+   * - Counter 27, frames sent
+     - ``fv_steps_cover.frames``
+     - top-level ``smoke``, builder testbench
+   * - Counter 28, EC0 overflows
+     - ``fv_steps_cover.ec0_overflow``
+     - top-level ``overflow_ec0``, matcher "second EC0 before the record is placed"
+   * - Counter 29, link resets
+     - ``fv_steps_cover.link_resets``
+     - top-level ``link_reset``, builder testbench
+   * - STATUS bit 0, off-orbit BC0
+     - ``fv_status_counters_cover.sticky_off_orbit``
+     - top-level ``bc0_off_orbit``, I2C testbench
+   * - STATUS bit 1, strobe error
+     - ``fv_status_counters_cover.sticky_strobe_error``
+     - I2C testbench only
+   * - STATUS bit 2, command error
+     - ``fv_status_counters_cover.sticky_command_error``
+     - top-level ``command_errors``, I2C testbench
+   * - STATUS bit 3, uncorrectable stored word
+     - ``fv_status_counters_cover.sticky_uncorrectable``
+     - I2C testbench only
+   * - STATUS bit 4, triplication mismatch
+     - ``fv_status_counters_cover.sticky_mismatch``
+     - top-level ``upsets``, I2C testbench
+   * - Link reset in mid-frame
+     - ``fv_framer_cover.link_reset_mid_frame``
+     - top-level ``link_reset`` and ``ec0_link_reset``, builder ``link_reset_mid_frame_rate*``
+   * - Link reset between frames
+     - ``fv_framer_cover.link_reset_between_frames``
+     - top-level ``link_reset``, builder ``link_reset_outside_frame``
+   * - Link reset during a sync burst
+     - ``fv_framer_cover.link_reset_in_sync_burst``
+     - top-level ``link_reset``, builder ``link_reset_burst_and_twice``
+   * - Window straddling the tag wrap
+     - ``fv_trigger_fifo_cover.window_across_tag_wrap``
+     - top-level ``tag_wrap``, matcher "windows straddling the tag wrap"
+   * - Back-to-back triggers with overlapping windows
+     - ``fv_trigger_fifo_cover.back_to_back_overlap``
+     - top-level ``overlap``, matcher "back-to-back triggers with overlapping windows"
+   * - Ring overflow while a trigger is pending
+     - ``fv_ring_manager_cover.drop_while_held``
+     - top-level ``ring_overflow``, ring testbench
+   * - BC0 off orbit with triggers pending
+     - ``fv_roc_top_cover.off_orbit_bc0_pending``
+     - not reached: top-level ``bc0_off_orbit`` must place its early BC0 while triggers are pending
+   * - Double-bit error in a stored hit
+     - ``fv_quadrant_engine_cover.stored_hit_double_error``
+     - matcher "single and double upsets in stored hits"
+   * - R1, end marker flagged late
+     - ``fv_quadrant_engine_cover.marker_late``
+     - top-level ``late_bound_change`` and ``calibration``, matcher "late-loss table overlap"
+   * - R2, waiting hit declared late at late bound 0
+     - ``fv_quadrant_collector_cover.waiting_hit_late_at_bound_0``
+     - top-level ``late_bound_change``, collector bursts scenario
+   * - R3, event FIFO word corrected in the builder
+     - ``fv_event_reader_cover.event_word_repaired``
+     - top-level ``upsets_flop_ram``, builder ``event_word_errors``
+   * - R4, sweep marks an entry expired at age 960
+     - ``fv_trigger_fifo_cover.sweep_expires_entry``
+     - top-level ``expiry``, matcher "expiry at age 960"
+   * - R4, engine gives up a search at age 956
+     - ``fv_quadrant_engine_cover.expiry_during_search``
+     - top-level ``expiry`` and ``ring_overflow``, matcher "expiry during a search"
+   * - R5, range end not newer than the retire pointer
+     - ``fv_quadrant_engine_cover.end_retired_range``
+     - top-level ``latency_change``, matcher "retired end gives an empty expired result"
+   * - R6, self or calibration trigger at latency 480
+     - ``fv_timing_cover.internal_trigger_latency_480``
+     - top-level ``self_trigger``
+   * - R7, calibration pulse above the on-time limit
+     - ``fv_quadrant_collector_cover.calibration_late_hit``
+     - top-level ``calibration``
+   * - R8, busy from ring space with fewer than 24 pending
+     - ``fv_trigger_fifo_cover.busy_on_ring_space``
+     - top-level ``ring_overflow``, matcher "busy from occupancy and ring level"
+   * - R9, ring read retried behind a write to its bank
+     - ``fv_ring_manager_cover.read_retried``
+     - top-level ``target``, ring ``collisions``
+   * - R10, trigger accepted with the search late bound above the late bound
+     - ``fv_trigger_matcher_cover.search_bound_above_late_bound``
+     - top-level ``late_bound_change``
+   * - R11, quadrant part realigned by its slot number
+     - ``fv_event_reader_cover.slot_realigned``
+     - builder ``slot_mismatch_realign``
+   * - R12, overflow record placed with triggers after an EC0
+     - ``fv_overflow_record_cover.record_across_ec0``
+     - top-level ``overflow_ec0``, matcher "overflow record across EC0"
+   * - S1, drop range clipped to the leaving limit
+     - ``fv_ring_drop_table_cover.range_clipped``
+     - top-level ``ring_overflow`` and ``expiry``, ring ``ring_full``
+   * - S2, one reset chain apart from the other two
+     - ``fv_reset_sync_cover.chains_disagree``
+     - common ``tb_reset_sync``
+   * - S3, empty range starting at the retire pointer
+     - ``fv_quadrant_engine_cover.empty_range_on_retire``
+     - top-level ``target``, matcher "empty window behind the retire pointer"
+   * - S4, trigger FIFO entry corrected by the sweep
+     - ``fv_trigger_fifo_cover.entry_corrected_by_sweep``
+     - top-level ``upsets_flop_ram``, matcher "single upset in a trigger FIFO entry"
+   * - S5, flagged trailer followed by its CRC
+     - ``fv_framer_cover.flagged_trailer_crc``
+     - top-level ``late_bound_change`` and ``overflow_ec0``, builder testbench
+   * - M1, record framed while an engine works on the next trigger
+     - ``fv_trigger_fifo_cover.record_framed_engine_busy``
+     - top-level ``overflow_ec0``, matcher "overflow record framed while an engine is busy"
+   * - M2, hit stored in the phase-0 cycle of the index write
+     - ``fv_quadrant_collector_cover.phase0_store``
+     - top-level ``target``, collector testbench
+
+Results
+-------
+
+``make coverage`` writes its report to ``build/coverage/report.txt``. The last run gave the
+following figures.
+
+=================  ====================  ========
+Quantity           Measured              Target
+=================  ====================  ========
+lines              99.23% (1,286/1,296)  90%
+branches           98.65% (512/519)      90%
+cover points hit   92 of 93              all
+=================  ====================  ========
+
+The point not hit is ``fv_roc_top_cover.off_orbit_bc0_pending``. The top-level test
+``bc0_off_orbit`` sends its early BC0 at a time when no trigger happens to be pending, so it needs
+L1As placed just before that BC0.
+
+The arms still missed are listed below with what would reach them.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 34 40
+
+   * - Place
+     - Arm
+     - What would reach it
+   * - ``fv_framer``, sequencer
+     - ``default`` arm of the frame state, taken only from an unused state code
+     - a builder test that upsets two copies of the framer state into code 7
+   * - ``fv_quadrant_engine``, compare state
+     - ``lookup_failed`` arm, a failed index lookup on an entry that has not expired by age
+     - matcher "uncorrectable and unwritten index entries" drives such a lookup on quadrant 3,
+       yet the arm reads 0. The cause is not known yet.
+   * - ``fv_count_spreader``
+     - saturation of the backlog
+     - a collector test that keeps every column losing or discarding hits until the backlog
+       is full
+   * - ``fv_framer``, ``pace_reload``
+     - every ``case`` arm
+     - runs in every test but reads 0 (see below)
+   * - ``fv_trigger_bcid``, ``reduce``
+     - the arm that subtracts the divisor
+     - a trigger older than ``ORBIT_LENGTH`` runs it, but it reads 0 (see below)
+
+Verilator 5.052 places the counter of an arm after its statements, so an arm whose only statement
+is ``return`` reads 0 whether it runs or not. We keep such arms in the figures as missed rather
+than exclude them, because the rules above allow no exclusion for a tool limit.
