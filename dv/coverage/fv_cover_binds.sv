@@ -1,4 +1,6 @@
-// Places the cover modules in the design; a bind whose target is not elaborated is skipped.
+// Binds the cover modules into the design.
+
+// Every build takes the whole list. A bind whose target module is not in the build is skipped.
 
 // COUNTER STEPS
 bind fv_timing fv_steps_cover u_steps_cover (
