@@ -58,10 +58,11 @@ package fv_matcher_pkg;
     return (age > TAG_W'(close_age(entry))) || ((age == TAG_W'(close_age(entry))) && !now.phase0);
   endfunction
 
-  // Loss tables are read two crossings after the window closes, so a late tag reported by the
-  // collector up to three cycles after it became late is already entered.
+  // Loss tables are read three crossings after the window closes. The late tag is registered
+  // before its table and the marker is written in the cycle after this one, so a late tag
+  // reported by the collector up to four cycles after it became late is already entered.
   function automatic logic tables_ready(input timebase_t now, input trigger_entry_t entry);
-    return tag_age(now.tag, entry.tag) >= TAG_W'(close_age(entry)) + TAG_W'(2);
+    return tag_age(now.tag, entry.tag) >= TAG_W'(close_age(entry)) + TAG_W'(3);
   endfunction
 
   // Sticky bit or age of T, as the sweep and the head see it.

@@ -71,13 +71,14 @@ module fv_quadrant_engine
 
   typedef struct packed {
     logic [QUADRANT_HITS_W-1:0] hits;
-    logic                       searched;     // index looked up, loss tables apply
+    logic                       searched;      // index looked up, loss tables apply
     logic                       entry_error;
     logic                       hit_error;
     logic                       index_error;
     logic                       expired;
-    logic                       late;         // overlaps seen since the search started
+    logic                       late;          // overlaps seen since the search started
     logic                       dropped;
+    logic                       tables_ready;  // overlaps above hold the marker's tables
   } result_t;
 
   localparam control_t CONTROL_RESET = '{state: ENGINE_FETCH, pointer: '0};
@@ -265,10 +266,19 @@ module fv_quadrant_engine
 
   assign uses_tables = result_r.searched && !result_r.entry_error;
 
+  // Overlap ages count from a local copy of the last cycle's tag, which is kept apart from the
+  // other copies so that the voted time base and its fan-out stay off the compares. Overlaps
+  // are only taken after the window has closed, when every compared tag is older than both tags.
+  (* keep *) logic [TAG_W-1:0] last_tag_r;
+
+  always_ff @(posedge i_clk) begin
+    last_tag_r <= i_timebase.tag;
+  end
+
   always_comb begin
     for (int r = 0; r < LOSS_RANGES; r++) begin
-      drop_overlap[r] = range_overlaps(i_timebase.tag, i_drop_ranges[r], window_low, window_high);
-      late_overlap[r] = range_overlaps(i_timebase.tag, i_late_ranges[r], window_low, window_high);
+      drop_overlap[r] = range_overlaps(last_tag_r, i_drop_ranges[r], window_low, window_high);
+      late_overlap[r] = range_overlaps(last_tag_r, i_late_ranges[r], window_low, window_high);
     end
   end
 
@@ -280,8 +290,8 @@ module fv_quadrant_engine
     marker.status.hit_error   = result_r.hit_error;
     marker.status.index_error = result_r.index_error;
     marker.status.expired     = result_r.expired;
-    marker.status.late        = uses_tables && (result_r.late || (late_overlap != '0));
-    marker.status.dropped     = uses_tables && (result_r.dropped || (drop_overlap != '0));
+    marker.status.late        = uses_tables && result_r.late;
+    marker.status.dropped     = uses_tables && result_r.dropped;
   end
 
   // NEXT STATE
@@ -345,6 +355,10 @@ module fv_quadrant_engine
       result_nxt.late = result_r.late || (late_overlap != '0);
       result_nxt.dropped = result_r.dropped || (drop_overlap != '0);
     end
+
+    // The marker takes its flags from the result register, so it goes out one cycle after the
+    // tables are ready. This keeps the tag and the table compares off the event encoder.
+    result_nxt.tables_ready = loss_ready;
 
     // A hold kept past the expiry age moves with the current crossing at that age. Otherwise a
     // long stall in the marker state would wrap it round to a young tag.
@@ -446,7 +460,7 @@ module fv_quadrant_engine
       end
 
       ENGINE_MARKER: begin
-        if (credit && (!uses_tables || loss_ready)) begin
+        if (credit && (!uses_tables || result_r.tables_ready)) begin
           marker_write = 1'b1;
           advance = 1'b1;
           result_nxt = '0;

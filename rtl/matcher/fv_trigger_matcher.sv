@@ -131,6 +131,23 @@ module fv_trigger_matcher
   logic        [QUADRANTS-1:0]                     hit_uncorrectable;
 
   for (genvar q = 0; q < QUADRANTS; q++) begin : g_quadrant
+    // LATE TAG INPUT
+    // The collector forms its late tag in the same cycle, so it is registered before the table.
+    logic             late_valid_r;
+    logic [TAG_W-1:0] late_tag_r;
+
+    always_ff @(posedge i_clk) begin
+      if (!i_rst_n) begin
+        late_valid_r <= 1'b0;
+      end else begin
+        late_valid_r <= i_late_valid[q];
+      end
+    end
+
+    always_ff @(posedge i_clk) begin
+      late_tag_r <= i_late_tag[q];
+    end
+
     fv_range_table u_late_table (
         .i_clk       (i_clk),
         .i_rst_n     (i_rst_n),
@@ -138,8 +155,8 @@ module fv_trigger_matcher
         .i_tag       (i_timebase.tag),
         .i_limit     (i_retire_crossing[q] - TAG_W'(READOUT_DELAY)),
         .i_apply     (i_timebase.phase0),
-        .i_loss_valid(i_late_valid[q]),
-        .i_loss_tag  (i_late_tag[q]),
+        .i_loss_valid(late_valid_r),
+        .i_loss_tag  (late_tag_r),
         .o_ranges    (late_ranges[q]),
         .o_mismatch  (table_mismatch[q])
     );

@@ -291,6 +291,20 @@ module tb_matcher;
     return tag_in_window(late_log[q], t);
   endfunction
 
+  // A late tag reported within four cycles of turning late is entered before the tables are
+  // read, even where the marker comes ahead of the report.
+  function automatic bit late_due_in_window(input int q, input trigger_record t);
+    for (int i = 0; i < late_report[q].size(); i++) begin
+      int tag;
+      tag = late_report[q][i];
+      if ((tag >= t.tag - t.window_before) && (tag <= t.tag + t.window_after)
+          && (late_due[q][i] <= 2 * (tag + D + t.late_bound + 1) + 4)) begin
+        return 1'b1;
+      end
+    end
+    return 1'b0;
+  endfunction
+
   function automatic bit tag_in_window(input int tags[$], input trigger_record t);
     foreach (tags[i]) begin
       if ((tags[i] >= t.tag - t.window_before) && (tags[i] <= t.tag + t.window_after)) begin
@@ -429,6 +443,9 @@ module tb_matcher;
                    t.late_bound);
         end
       end
+    end
+    if (mask[1] && late_due_in_window(q, t) && !status.late) begin
+      fail($sformatf("q%0d trigger %0d marker came before its late tag", q, t.index));
     end
     if (mask[1] && !late_in_window(
             q, t
@@ -1776,6 +1793,13 @@ module tb_matcher;
     if (u_dut.late_ranges[0] == '0) begin
       fail("q0 late tag not entered");
     end
+
+    // last window tag reported four cycles after it turned late, the latest the tables wait for
+    send_trigger(2, int'(TRIGGER_SELF));
+    t = last_trigger();
+    report_late(2, t.tag + 1, 2 * (t.tag + 1 + D + 4 + 1) + 4);
+    report_late(3, t.tag + 1, 2 * (t.tag + 1 + D + 4 + 1) + 4);
+    wait_crossing(now_crossing() + 30);
 
     // four separate episodes fill the table, a fifth older tag widens the newest range
     c = now_crossing();
