@@ -45,6 +45,10 @@ if {[info exists ::env(SYNTH_THREADS)]} {
   set_thread_count $::env(SYNTH_THREADS)
 }
 set_design_rules -same_polarity
+
+# Synthesis aims at 92% of the period, so that the layout estimate keeps about 1 ns for wires,
+# the clock tree and the reset tree. The clock itself stays at the SDC period.
+set_layout_estimate -figures {aim 0.92}
 set_reset_inputs i_rst_n
 read_rtl -top $top {*}[read_file_list $file_list]
 read_sdc $sdc
