@@ -255,7 +255,7 @@ State                    Action
 ``ENGINE_READ``          one read per cycle over ``[start, end)`` while a credit is free
 ``ENGINE_MARKER``        end marker written once a credit is free and, for a
                          searched trigger, ``age(T)`` has reached the close
-                         age plus two
+                         age plus three
 =======================  ===============================================================
 
 ``L`` here is the search late bound captured in the entry. The hold assumes the widest window
@@ -288,10 +288,14 @@ Cycle  Module               Search read, register loaded at the end of the cycle
 =====  ===================  =====================================================
 
 **Loss tables.** Each quadrant has one ``fv_range_table`` fed by the collector's late tags, with
-the limit ``retire_crossing - D`` applied in phase-0 cycles. The engine reads
-both tables for its marker two crossings after the window closes (``tables_ready`` in
-``fv_matcher_pkg``), so that a late tag reported up to three cycles after it became late is already
-entered.
+the limit ``retire_crossing - D`` applied in phase-0 cycles. The late tag is registered in the
+matcher before the table. From the start of a search the engine ORs the tables' overlaps with
+its window into its triplicated result register, so a marker that waits for a credit past the
+expiry age, when the ranges have left, still carries the dropped and late flags. The overlaps
+count from three crossings after the window closes (``tables_ready`` in ``fv_matcher_pkg``), and
+the marker is written from the registered result one cycle later, so a late tag reported up to
+four cycles after it became late is already entered. The engine compares against its own
+registered copy of the tag, which is safe because every tag it compares is older by then.
 
 Event builder
 -------------
