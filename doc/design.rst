@@ -291,10 +291,10 @@ Cycle  Module               Search read, register loaded at the end of the cycle
 the limit ``retire_crossing - D`` applied in phase-0 cycles. The late tag is registered in the
 matcher before the table. From the start of a search the engine ORs the tables' overlaps with
 its window into its triplicated result register, so a marker that waits for a credit past the
-expiry age, when the ranges have left, still carries the dropped and late flags. The overlaps
-count from three crossings after the window closes (``tables_ready`` in ``fv_matcher_pkg``), and
-the marker is written from the registered result one cycle later, so a late tag reported up to
-four cycles after it became late is already entered. The engine compares against its own
+expiry age, when the ranges have left, still carries the dropped and late flags. The marker is
+not written before three crossings after the window closes (``tables_ready`` in
+``fv_matcher_pkg``, registered in the result), and takes its flags from the registered result, so
+a late tag reported up to four cycles after it became late is already entered. The engine compares against its own
 registered copy of the tag, which is safe because every tag it compares is older by then.
 
 Event builder
