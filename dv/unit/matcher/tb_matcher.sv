@@ -2067,6 +2067,54 @@ module tb_matcher;
     end
   endtask
 
+  // The builder pointer is moved to 20 first, so that a deep entry lies in a slot the sweep only
+  // treats as occupied when it counts from the builder. The entry is repaired after its first
+  // upset, so the second upset is again a single error and the frame comes out clean.
+  task automatic test_sweep_repair_deep_entry();
+    localparam int PASSED_TRIGGERS = 20;
+    localparam int PENDING_TRIGGERS = 30;
+    localparam int TARGET_OFFSET = 20;
+    trigger_record t;
+    int slot;
+    logic [TRIGGER_WORD_W-1:0] original;
+    begin_test("sweep repairs an entry deep behind a moved builder pointer");
+    wait_crossing(40);
+    for (int k = 0; k < PASSED_TRIGGERS; k++) begin
+      send_trigger(20);
+    end
+    wait_idle(4000);
+
+    // pending entries behind a held head
+    head_stall = 1'b1;
+    for (int k = 0; k < PENDING_TRIGGERS; k++) begin
+      send_trigger(20);
+      if (k == TARGET_OFFSET) begin
+        t = last_trigger();
+      end
+    end
+    wait_crossing(now_crossing() + 20);
+    if ((entries.size() != PENDING_TRIGGERS) || (t.slot - entries[0].slot != TARGET_OFFSET)) begin
+      fail($sformatf(
+           "%0d entries pending, target at offset %0d", entries.size(), t.slot - entries[0].slot));
+    end
+
+    // first upset, repaired by the sweep
+    slot = t.slot % TRIGGER_DEPTH;
+    original = u_dut.u_fifo.u_entries.memory[slot];
+    u_dut.u_fifo.u_entries.memory[slot][TRIGGER_CODE_W+40] ^= 1'b1;
+    wait_cycles(2 * TRIGGER_DEPTH + 2);
+    if (u_dut.u_fifo.u_entries.memory[slot] != original) begin
+      fail("sweep did not repair the entry");
+    end
+
+    // second upset in another field of the same entry
+    u_dut.u_fifo.u_entries.memory[slot][TRIGGER_CODE_W+30] ^= 1'b1;
+    wait_cycles(2 * TRIGGER_DEPTH + 2);
+    head_stall = 1'b0;
+    expect_count[COUNT_ENTRY_CORRECTED] = 2;
+    end_test();
+  endtask
+
   task automatic test_tmr_upsets();
     begin_test("upsets in triplicated state");
     set_window(3, 3);
@@ -2451,6 +2499,8 @@ module tb_matcher;
     if ((only < 0) || (only == 25)) test_uncorrectable_closes_at_once();
     test_count = 26;
     if ((only < 0) || (only == 26)) test_loss_flags_kept_past_expiry();
+    test_count = 27;
+    if ((only < 0) || (only == 27)) test_sweep_repair_deep_entry();
     test_count = 19;
     if ((only < 0) || (only == 19)) test_random(101, 4000, 25, 1'b0);
     test_count = 20;
