@@ -391,7 +391,7 @@ busy on pending triggers                    24 of 32
 busy on ring space                          free entries below ``RING_BUSY_FREE``
 sync burst                                  16 words
 header latency, link idle                   at most 64 cycles after the window closes
-back-to-back L1As absorbed without loss     8, in the target run
+back-to-back L1As absorbed without loss     9, in the target run (32 trials of each size)
 target run                                  window 1 before and 1 after, late bound 8,
                                             latency 480, 1,280 Mb/s, 2% occupancy,
                                             1 MHz Poisson L1As
