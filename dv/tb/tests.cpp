@@ -454,17 +454,7 @@ void overflow_ec0(Bench& bench) {
   bench.front_end.set_occupancy(0.005);
   bench.checker.allow_ec0_overflow = true;
 
-  // 40 L1As fill the trigger FIFO; an EC0 and a second one come while a record waits
-  uint64_t base = bench.crossing() + 50;
-  for (int index = 0; index < 40; ++index) bench.commands.schedule(base + 2 * index, command::kL1a);
-  bench.commands.schedule(base + 80, command::kEc0);
-  bench.commands.schedule(base + 82, command::kL1a);
-  bench.commands.schedule(base + 84, command::kL1a);
-  bench.commands.schedule(base + 86, command::kEc0);
-  bench.commands.schedule(base + 88, command::kL1a);
-  bench.commands.schedule(base + 90, command::kL1a);
-  bench.run_until(base + 100);
-  bench.drain(20000);
+  run_overflow_ec0_burst(bench);
   bench.finish();
   if (bench.checker.tally().overflow_frames < 5)
     bench.error("expected overflow frames after 44 L1As at 320 Mb/s, seen " +
@@ -772,6 +762,19 @@ void upsets_long(Bench& bench) {
 }
 
 }  // namespace
+
+void run_overflow_ec0_burst(Bench& bench) {
+  uint64_t base = bench.crossing() + 50;
+  for (int index = 0; index < 40; ++index) bench.commands.schedule(base + 2 * index, command::kL1a);
+  bench.commands.schedule(base + 80, command::kEc0);
+  bench.commands.schedule(base + 82, command::kL1a);
+  bench.commands.schedule(base + 84, command::kL1a);
+  bench.commands.schedule(base + 86, command::kEc0);
+  bench.commands.schedule(base + 88, command::kL1a);
+  bench.commands.schedule(base + 90, command::kL1a);
+  bench.run_until(base + 100);
+  bench.drain(20000);
+}
 
 // CORNER CASES, in tests_corners.cpp
 void late_first_crossing(Bench& bench);

@@ -19,4 +19,8 @@ struct TestCase {
 
 const std::vector<TestCase>& test_cases();
 
+// 40 L1As fill the trigger FIFO, then an EC0 and a second one come while a record waits. Runs
+// until the link has drained.
+void run_overflow_ec0_burst(Bench& bench);
+
 }  // namespace tb

@@ -1,5 +1,7 @@
 #include "tests_errors.h"
 
+#include "tests.h"
+
 #include <algorithm>
 #include <cinttypes>
 #include <cstdio>
@@ -782,19 +784,8 @@ void tmr_at_use_overflow(Bench& bench) {
   auto overflow_side = registers(bench, {".u_matcher.u_fifo.", ".u_builder.u_framer.",
                                          ".u_builder.u_reader."});
   storm(bench, "overflow record, FIFO pointers, framer", overflow_side,
-        {".u_record.", ".u_fifo.u_pointers.", ".u_framer."}, [&] {
-          int64_t base = static_cast<int64_t>(bench.crossing()) + 50;
-          for (int index = 0; index < 40; ++index)
-            bench.commands.schedule(base + 2 * index, command::kL1a);
-          bench.commands.schedule(base + 80, command::kEc0);
-          bench.commands.schedule(base + 82, command::kL1a);
-          bench.commands.schedule(base + 84, command::kL1a);
-          bench.commands.schedule(base + 86, command::kEc0);
-          bench.commands.schedule(base + 88, command::kL1a);
-          bench.commands.schedule(base + 90, command::kL1a);
-          bench.run_until(base + 100);
-          bench.drain(20000);
-        });
+        {".u_record.", ".u_fifo.u_pointers.", ".u_framer."},
+        [&] { run_overflow_ec0_burst(bench); });
 
   bench.finish();
   std::vector<uint16_t> counters = bench.read(fv::reg::kCounter, fv::kCounterCount);
