@@ -5,7 +5,7 @@ dv/coverage/fv_timing_cover.sv
 dv/coverage/fv_reset_sync_cover.sv
 dv/coverage/fv_quadrant_collector_cover.sv
 dv/coverage/fv_ring_manager_cover.sv
-dv/coverage/fv_ring_drop_table_cover.sv
+dv/coverage/fv_range_table_cover.sv
 dv/coverage/fv_trigger_matcher_cover.sv
 dv/coverage/fv_trigger_fifo_cover.sv
 dv/coverage/fv_overflow_record_cover.sv

@@ -78,7 +78,7 @@ coverage: tools-present
 	status=0; \
 	$(PYTHON) dv/coverage/report.py --data $(COVERAGE_BUILD)/merged.dat \
 	  --info $(COVERAGE_BUILD)/merged.info --exclusions $(COVERAGE_EXCLUSIONS) \
-	  --sources rtl/fv_roc.f --runs $(COVERAGE_BUILD)/runs.txt --target $(COVERAGE_TARGET) \
+	  --sources rtl/fv_roc.f --covers $(COVERAGE_LIST) --runs $(COVERAGE_BUILD)/runs.txt --target $(COVERAGE_TARGET) \
 	  --seconds $$(( $$(date +%s) - started )) > $(COVERAGE_BUILD)/report.txt || status=$$?; \
 	cat $(COVERAGE_BUILD)/report.txt; \
 	exit $$status

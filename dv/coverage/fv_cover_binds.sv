@@ -1,6 +1,7 @@
 // Binds the cover modules into the design.
 
-// Every build takes the whole list. A bind whose target module is not in the build is skipped.
+// Every build takes the whole list. A bind whose target module is not in the build is skipped,
+// so the report checks each point named here against the data.
 
 // COUNTER STEPS
 bind fv_timing fv_steps_cover u_steps_cover (
@@ -77,23 +78,23 @@ bind fv_quadrant_collector fv_quadrant_collector_cover u_collector_cover (
     .i_phase0     (i_timebase.phase0),
     .i_write_valid(o_write_valid),
     .i_column_late(|i_column_late),
-    .i_late_drop  (drop_valid_r)
+    .i_late_drop  (o_count_steps[COUNT_LATE_HITS] != '0)
 );
 
 bind fv_ring_manager fv_ring_manager_cover u_ring_cover (
     .i_clk       (i_clk),
     .i_rst_n     (i_rst_n),
+    .i_run       (run),
     .i_drop      (o_count_steps[COUNT_DROPPED_HITS] != '0),
     .i_hold_valid(i_hold_valid),
     .i_read_valid(i_read_valid),
     .i_read_ready(o_read_ready)
 );
 
-bind fv_ring_drop_table fv_ring_drop_table_cover u_drop_table_cover (
+bind fv_range_table fv_range_table_cover u_range_cover (
     .i_clk   (i_clk),
     .i_rst_n (i_rst_n),
-    .i_ranges(table_r.range),
-    .i_kept  (kept)
+    .i_ranges(o_ranges)
 );
 
 // MATCHER
@@ -120,7 +121,7 @@ bind fv_trigger_fifo fv_trigger_fifo_cover u_fifo_cover (
     .i_head_pop         (head_pop),
     .i_head_record      (o_head_word.data.kind == ENTRY_OVERFLOW),
     .i_head_slot        (o_head_slot),
-    .i_engine_slot      (i_engine_slot)
+    .i_engine_pointer   (i_engine_pointer)
 );
 
 bind fv_overflow_record fv_overflow_record_cover u_record_cover (

@@ -2,22 +2,22 @@
 module fv_trigger_fifo_cover
   import fv_pkg::*;
 (
-    input logic                                              i_clk,
-    input logic                                              i_rst_n,
-    input logic                                              i_trigger_valid,
-    input trigger_t                                          i_trigger,
-    input logic     [      WINDOW_W-1:0]                     i_window_before,
-    input logic     [      WINDOW_W-1:0]                     i_window_after,
-    input logic     [  LATE_BOUND_W-1:0]                     i_search_late_bound,
-    input logic     [  TRIGGER_SLOT_W:0]                     i_occupancy,
-    input logic                                              i_busy,
-    input logic     [     QUADRANTS-1:0]                     i_ring_low,
-    input logic                                              i_sweep_expire,
-    input logic                                              i_entry_corrected,
-    input logic                                              i_head_pop,
-    input logic                                              i_head_record,
-    input logic     [TRIGGER_SLOT_W-1:0]                     i_head_slot,
-    input logic     [     QUADRANTS-1:0][TRIGGER_SLOT_W-1:0] i_engine_slot
+    input logic                                            i_clk,
+    input logic                                            i_rst_n,
+    input logic                                            i_trigger_valid,
+    input trigger_t                                        i_trigger,
+    input logic     [      WINDOW_W-1:0]                   i_window_before,
+    input logic     [      WINDOW_W-1:0]                   i_window_after,
+    input logic     [  LATE_BOUND_W-1:0]                   i_search_late_bound,
+    input logic     [  TRIGGER_SLOT_W:0]                   i_occupancy,
+    input logic                                            i_busy,
+    input logic     [     QUADRANTS-1:0]                   i_ring_low,
+    input logic                                            i_sweep_expire,
+    input logic                                            i_entry_corrected,
+    input logic                                            i_head_pop,
+    input logic                                            i_head_record,
+    input logic     [TRIGGER_SLOT_W-1:0]                   i_head_slot,
+    input logic     [     QUADRANTS-1:0][TRIGGER_SLOT_W:0] i_engine_pointer
 );
 
   localparam int WINDOW_MAX = (1 << WINDOW_W) - 1;
@@ -50,7 +50,7 @@ module fv_trigger_fifo_cover
   always_comb begin
     engine_past_head = 1'b0;
     for (int q = 0; q < QUADRANTS; q++) begin
-      engine_past_head |= i_engine_slot[q] == i_head_slot + 1'b1;
+      engine_past_head |= i_engine_pointer[q][TRIGGER_SLOT_W-1:0] == i_head_slot + 1'b1;
     end
   end
 

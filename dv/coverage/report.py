@@ -125,6 +125,58 @@ def read_data(path, sources, excluded):
     return branches, covers
 
 
+# EXPECTED COVER POINTS
+# Every bind in the bind list names a cover module, and every labelled cover property of that
+# module is a point the data must hold. Verilator skips a bind whose target is missing, so the
+# targets are checked against the RTL and the points against the data.
+BIND = re.compile(r"^\s*bind\s+(\w+)\s+(\w+)\s+\w+\s*\(", re.MULTILINE)
+MODULE = re.compile(r"^\s*module\s+(\w+)", re.MULTILINE)
+LABEL = re.compile(r"^\s*(\w+)\s*:\s*cover\s+property\b", re.MULTILINE)
+COMMENT = re.compile(r"//[^\n]*|/\*.*?\*/", re.DOTALL)
+
+
+def stripped(path):
+    return COMMENT.sub("", Path(path).read_text())
+
+
+def modules_of(paths):
+    modules = {}
+    for path in paths:
+        text = stripped(path)
+        for name in MODULE.findall(text):
+            modules[name] = text
+    return modules
+
+
+def expected_points(cover_list, sources):
+    cover_files = read_sources(cover_list)
+    for path in cover_files + sources:
+        if not Path(path).exists():
+            raise Failure(f"missing {path}")
+    covers = modules_of(cover_files)
+    design = modules_of(sources)
+    binds = [bind for path in cover_files for bind in BIND.findall(stripped(path))]
+    if not binds:
+        raise Failure(f"no bind in the files of {cover_list}")
+    expected = set()
+    bound = set()
+    for target, module in binds:
+        if target not in design:
+            raise Failure(f"bind target {target} is not a module of the RTL")
+        if module not in covers:
+            raise Failure(f"bound module {module} is not in {cover_list}")
+        labels = LABEL.findall(covers[module])
+        if not labels:
+            raise Failure(f"bound module {module} has no cover property")
+        bound.add(module)
+        expected.update(f"{module}.{label}" for label in labels)
+    unbound = sorted(name for name, text in covers.items()
+                     if LABEL.search(text) and name not in bound)
+    if unbound:
+        raise Failure("cover modules never bound: " + ", ".join(unbound))
+    return expected
+
+
 def ranges(numbers):
     spans = []
     for number in sorted(numbers):
@@ -145,6 +197,7 @@ def main():
     parser.add_argument("--info", required=True)
     parser.add_argument("--exclusions", required=True)
     parser.add_argument("--sources", required=True)
+    parser.add_argument("--covers", required=True)
     parser.add_argument("--runs", required=True)
     parser.add_argument("--target", type=float, required=True)
     parser.add_argument("--seconds", type=int, default=0)
@@ -165,6 +218,7 @@ def main():
             if not Path(path).exists():
                 raise Failure(f"missing {path}")
         sources = read_sources(arguments.sources)
+        expected = expected_points(arguments.covers, sources)
         excluded, rules = read_exclusions(arguments.exclusions, sources)
         lines = read_info(arguments.info, sources, excluded)
         branches, covers = read_data(arguments.data, sources, excluded)
@@ -206,10 +260,16 @@ def main():
               f"{len(missed_arms):4} of {len(branches[source]):<5}  {shown}")
 
     # COVER POINTS
+    absent_points = sorted(expected - covers.keys())
     missed_points = sorted(name for name, count in covers.items() if not count)
-    print(f"\ncover points: {len(covers) - len(missed_points)} of {len(covers)} hit")
+    print(f"\ncover points: {len(covers) - len(missed_points)} of {len(covers)} hit, "
+          f"{len(expected)} expected from the binds")
     if not covers:
         problems.append("no cover points in the data")
+    for name in absent_points:
+        print(f"  not in the data: {name}")
+    if absent_points:
+        problems.append(f"cover points missing from the data: {len(absent_points)}")
     for name in missed_points:
         print(f"  not hit: {name}")
     if missed_points:
