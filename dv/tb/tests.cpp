@@ -514,14 +514,18 @@ void bc0_off_orbit(Bench& bench) {
   ChipSetup setup;
   setup.orbit_length = 200;
   setup.latency = 64;
+  setup.before = 7;
+  setup.after = 7;
   begin(bench, setup);
   bench.front_end.set_occupancy(0.01);
   bench.commands.set_l1a_rate(kOneMegahertz, first_l1a(bench, setup));
   bench.run(700);
 
-  // BC0 37 crossings early with triggers pending, then the orbit goes on from it
+  // BC0 37 crossings early with triggers pending, then the orbit goes on from it. The L1As just
+  // before it have wide windows, so their triggers are still queued when the BC0 arrives.
   bench.commands.stop_orbit();
   uint64_t early = bench.crossing() + 37;
+  for (int ahead = 4; ahead >= 1; --ahead) bench.commands.schedule(early - ahead, command::kL1a);
   bench.commands.schedule(early, command::kBc0);
   bench.run_until(early);
   bench.commands.set_orbit(early + 200, 200);
