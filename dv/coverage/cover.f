@@ -3,6 +3,7 @@ dv/coverage/fv_config_cover.sv
 dv/coverage/fv_status_counters_cover.sv
 dv/coverage/fv_timing_cover.sv
 dv/coverage/fv_reset_sync_cover.sv
+dv/coverage/fv_run_flag_cover.sv
 dv/coverage/fv_quadrant_collector_cover.sv
 dv/coverage/fv_ring_manager_cover.sv
 dv/coverage/fv_range_table_cover.sv

@@ -70,6 +70,12 @@ bind fv_reset_sync fv_reset_sync_cover u_reset_sync_cover (
     .i_rst_tmr_n(o_rst_tmr_n)
 );
 
+bind fv_run_flag fv_run_flag_cover u_run_flag_cover (
+    .i_clk   (i_clk),
+    .i_run   (o_run),
+    .i_copies(run_r)
+);
+
 // COLLECTOR AND RING
 bind fv_quadrant_collector fv_quadrant_collector_cover u_collector_cover (
     .i_clk        (i_clk),
