@@ -43,7 +43,17 @@ named by its bind module and label, and it is hit when any instance in any run h
 point that is never hit fails ``make coverage``, and so does a point whose test is still to be
 written. Its row then names the test that is missing.
 
+The simulator skips a bind whose target module is not in a build, and the unit builds rely on
+that. The report therefore takes the expected points from the bind list
+(``dv/coverage/fv_cover_binds.sv``) and the cover modules of ``dv/coverage/cover.f``, and every
+labelled ``cover property`` of a bound module must appear in the merged data. The run also fails
+when a bind names a module that is not in the RTL or a cover module is never bound. A bind reads
+ports of its target where it can. Internal signals are used only in units whose internals are
+settled, and never in the collector, the late reporter or the range table.
+
 Points bound into a unit are counted in its own testbench as well as in the top-level suite.
+The range table point is bound into the table module, so it counts the drop table of every ring
+and the late table of every quadrant in the matcher together.
 Top-level tests are named as in ``dv/tb``, unit tests by their testbench and test name.
 
 .. list-table::
@@ -61,13 +71,13 @@ Top-level tests are named as in ``dv/tb``, unit tests by their testbench and tes
      - top-level ``target`` and every test on the default setup
    * - Window before 0
      - ``fv_trigger_fifo_cover.window_before_0``
-     - matcher testbench
+     - top-level ``burst_past_close``, matcher testbench
    * - Window before 7
      - ``fv_trigger_fifo_cover.window_before_7``
      - top-level ``tag_wrap``, ``expiry`` and ``overflow_ec0``, matcher testbench
    * - Window after 0
      - ``fv_trigger_fifo_cover.window_after_0``
-     - matcher testbench
+     - top-level ``burst_past_close``, matcher testbench
    * - Window after 7
      - ``fv_trigger_fifo_cover.window_after_7``
      - top-level ``tag_wrap``, ``expiry`` and ``header_latency``, matcher testbench
@@ -116,13 +126,14 @@ Top-level tests are named as in ``dv/tb``, unit tests by their testbench and tes
        ``expired_while_sending``
    * - Status bit 4, index error
      - ``fv_framer_cover.status_index_error``
-     - builder testbench only
+     - top-level ``index_error_lookup``, builder testbench
    * - Status bit 5, hit error
      - ``fv_framer_cover.status_hit_error``
-     - builder ``event_word_errors`` and ``held_hit_upsets``
+     - top-level ``hit_double_error``, builder ``event_word_errors`` and ``held_hit_upsets``
    * - Status bit 6, link reset
      - ``fv_framer_cover.status_link_reset``
-     - top-level ``link_reset`` and ``ec0_link_reset``, builder ``link_reset_mid_frame_rate*``
+     - top-level ``link_reset``, ``ec0_link_reset`` and ``link_reset_corners``, builder
+       ``link_reset_mid_frame_rate*``
    * - Status bit 7, slot mismatch
      - ``fv_framer_cover.status_slot_mismatch``
      - builder ``slot_mismatch_realign``
@@ -149,13 +160,13 @@ Top-level tests are named as in ``dv/tb``, unit tests by their testbench and tes
      - top-level ``upsets``, matcher "single and double upsets in stored hits"
    * - Counter 1, hit uncorrectable
      - ``fv_steps_cover.hit_uncorrectable``
-     - matcher "single and double upsets in stored hits"
+     - top-level ``hit_double_error``, matcher "single and double upsets in stored hits"
    * - Counter 2, index corrected
      - ``fv_steps_cover.index_corrected``
      - top-level ``upsets``, collector testbench
    * - Counter 3, index uncorrectable
      - ``fv_steps_cover.index_uncorrectable``
-     - collector testbench
+     - top-level ``index_error_lookup`` and ``index_error_retire``, collector testbench
    * - Counter 4, event word corrected
      - ``fv_steps_cover.event_corrected``
      - top-level ``upsets_flop_ram``, builder ``event_word_errors``
@@ -191,7 +202,7 @@ Top-level tests are named as in ``dv/tb``, unit tests by their testbench and tes
      - top-level ``upsets``, matcher "upsets in triplicated state"
    * - Counter 15, mismatch in the builder
      - ``fv_steps_cover.mismatch_builder``
-     - top-level ``upsets``, builder ``triplicated_state_upsets``
+     - top-level ``tmr_at_use_control``, builder ``triplicated_state_upsets``
    * - Counter 16, mismatch in the configuration
      - ``fv_config_cover.mismatch_config``
      - top-level ``upsets``, I2C testbench
@@ -245,19 +256,20 @@ Top-level tests are named as in ``dv/tb``, unit tests by their testbench and tes
      - top-level ``command_errors``, I2C testbench
    * - STATUS bit 3, uncorrectable stored word
      - ``fv_status_counters_cover.sticky_uncorrectable``
-     - I2C testbench only
+     - top-level ``hit_double_error`` and ``index_error_lookup``, I2C testbench
    * - STATUS bit 4, triplication mismatch
      - ``fv_status_counters_cover.sticky_mismatch``
      - top-level ``upsets``, I2C testbench
    * - Link reset in mid-frame
      - ``fv_framer_cover.link_reset_mid_frame``
-     - top-level ``link_reset`` and ``ec0_link_reset``, builder ``link_reset_mid_frame_rate*``
+     - top-level ``link_reset``, ``ec0_link_reset`` and ``link_reset_corners``, builder
+       ``link_reset_mid_frame_rate*``
    * - Link reset between frames
      - ``fv_framer_cover.link_reset_between_frames``
-     - top-level ``link_reset``, builder ``link_reset_outside_frame``
+     - top-level ``link_reset`` and ``link_reset_corners``, builder ``link_reset_outside_frame``
    * - Link reset during a sync burst
      - ``fv_framer_cover.link_reset_in_sync_burst``
-     - top-level ``link_reset``, builder ``link_reset_burst_and_twice``
+     - top-level ``link_reset`` and ``link_reset_corners``, builder ``link_reset_burst_and_twice``
    * - Window straddling the tag wrap
      - ``fv_trigger_fifo_cover.window_across_tag_wrap``
      - top-level ``tag_wrap``, matcher "windows straddling the tag wrap"
@@ -269,25 +281,26 @@ Top-level tests are named as in ``dv/tb``, unit tests by their testbench and tes
      - top-level ``ring_overflow``, ring testbench
    * - BC0 off orbit with triggers pending
      - ``fv_roc_top_cover.off_orbit_bc0_pending``
-     - not reached: top-level ``bc0_off_orbit`` must place its early BC0 while triggers are pending
+     - top-level ``bc0_off_orbit``
    * - Double-bit error in a stored hit
      - ``fv_quadrant_engine_cover.stored_hit_double_error``
      - matcher "single and double upsets in stored hits"
    * - R1, end marker flagged late
      - ``fv_quadrant_engine_cover.marker_late``
-     - top-level ``late_bound_change`` and ``calibration``, matcher "late-loss table overlap"
+     - top-level ``late_first_crossing``, ``late_bound_change`` and ``calibration``, matcher
+       "late-loss table overlap"
    * - R2, waiting hit declared late at late bound 0
      - ``fv_quadrant_collector_cover.waiting_hit_late_at_bound_0``
-     - top-level ``late_bound_change``, collector bursts scenario
+     - top-level ``burst_past_close`` and ``late_bound_change``, collector bursts scenario
    * - R3, event FIFO word corrected in the builder
      - ``fv_event_reader_cover.event_word_repaired``
      - top-level ``upsets_flop_ram``, builder ``event_word_errors``
    * - R4, sweep marks an entry expired at age 960
      - ``fv_trigger_fifo_cover.sweep_expires_entry``
-     - top-level ``expiry``, matcher "expiry at age 960"
+     - top-level ``expiry`` and ``overload``, matcher "expiry at age 960"
    * - R4, engine gives up a search at age 956
      - ``fv_quadrant_engine_cover.expiry_during_search``
-     - top-level ``expiry`` and ``ring_overflow``, matcher "expiry during a search"
+     - top-level ``expiry``, ``overload`` and ``ring_overflow``, matcher "expiry during a search"
    * - R5, range end not newer than the retire pointer
      - ``fv_quadrant_engine_cover.end_retired_range``
      - top-level ``latency_change``, matcher "retired end gives an empty expired result"
@@ -296,28 +309,32 @@ Top-level tests are named as in ``dv/tb``, unit tests by their testbench and tes
      - top-level ``self_trigger``
    * - R7, calibration pulse above the on-time limit
      - ``fv_quadrant_collector_cover.calibration_late_hit``
-     - top-level ``calibration``
+     - top-level ``calibration`` and ``calibration_limit``
    * - R8, busy from ring space with fewer than 24 pending
      - ``fv_trigger_fifo_cover.busy_on_ring_space``
-     - top-level ``ring_overflow``, matcher "busy from occupancy and ring level"
+     - top-level ``ring_overflow``, ``l1a_burst_20`` and ``burst_absorbed``, matcher "busy from
+       occupancy and ring level"
    * - R9, ring read retried behind a write to its bank
      - ``fv_ring_manager_cover.read_retried``
      - top-level ``target``, ring ``collisions``
    * - R10, trigger accepted with the search late bound above the late bound
      - ``fv_trigger_matcher_cover.search_bound_above_late_bound``
-     - top-level ``late_bound_change``
+     - top-level ``late_bound_change`` and ``burst_past_close``
    * - R11, quadrant part realigned by its slot number
      - ``fv_event_reader_cover.slot_realigned``
      - builder ``slot_mismatch_realign``
    * - R12, overflow record placed with triggers after an EC0
      - ``fv_overflow_record_cover.record_across_ec0``
-     - top-level ``overflow_ec0``, matcher "overflow record across EC0"
-   * - S1, drop range clipped to the leaving limit
-     - ``fv_ring_drop_table_cover.range_clipped``
-     - top-level ``ring_overflow`` and ``expiry``, ring ``ring_full``
+     - top-level ``overflow_ec0`` and ``tmr_at_use_overflow``, matcher "overflow record across EC0"
+   * - S1, loss range clipped to the leaving limit
+     - ``fv_range_table_cover.range_clipped``
+     - top-level ``ring_overflow`` and ``expiry``, ring ``ring_full``, matcher testbench
    * - S2, one reset chain apart from the other two
      - ``fv_reset_sync_cover.chains_disagree``
-     - common ``tb_reset_sync``
+     - top-level ``reset_chain_upset``, common ``tb_reset_sync``
+   * - S2, one run flag copy apart from the other two
+     - ``fv_run_flag_cover.copy_disagrees``
+     - top-level ``run_flag_upset`` and ``reset_chain_upset``, common ``tb_reset_sync``
    * - S3, empty range starting at the retire pointer
      - ``fv_quadrant_engine_cover.empty_range_on_retire``
      - top-level ``target``, matcher "empty window behind the retire pointer"
@@ -329,7 +346,8 @@ Top-level tests are named as in ``dv/tb``, unit tests by their testbench and tes
      - top-level ``late_bound_change`` and ``overflow_ec0``, builder testbench
    * - M1, record framed while an engine works on the next trigger
      - ``fv_trigger_fifo_cover.record_framed_engine_busy``
-     - top-level ``overflow_ec0``, matcher "overflow record framed while an engine is busy"
+     - top-level ``overflow_ec0`` and ``tmr_at_use_overflow``, matcher "overflow record framed while
+       an engine is busy"
    * - M2, hit stored in the phase-0 cycle of the index write
      - ``fv_quadrant_collector_cover.phase0_store``
      - top-level ``target``, collector testbench
@@ -343,14 +361,14 @@ following figures.
 =================  ====================  ========
 Quantity           Measured              Target
 =================  ====================  ========
-lines              99.23% (1,286/1,296)  90%
-branches           98.65% (512/519)      90%
-cover points hit   92 of 93              all
+lines              99.46% (1,281/1,288)  90%
+branches           98.85% (516/522)      90%
+cover points hit   94 of 94              all
+wall time          501 s
 =================  ====================  ========
 
-The point not hit is ``fv_roc_top_cover.off_orbit_bc0_pending``. The top-level test
-``bc0_off_orbit`` sends its early BC0 at a time when no trigger happens to be pending, so it needs
-L1As placed just before that BC0.
+All 11 runs passed, that is the ten unit testbenches and the default top-level suite of 38 tests.
+The wall time was measured on a shared 8-core machine while other jobs were running.
 
 The arms still missed are listed below with what would reach them.
 
@@ -361,9 +379,6 @@ The arms still missed are listed below with what would reach them.
    * - Place
      - Arm
      - What would reach it
-   * - ``fv_framer``, sequencer
-     - ``default`` arm of the frame state, taken only from an unused state code
-     - a builder test that upsets two copies of the framer state into code 7
    * - ``fv_quadrant_engine``, compare state
      - ``lookup_failed`` arm, a failed index lookup on an entry that has not expired by age
      - matcher "uncorrectable and unwritten index entries" drives such a lookup on quadrant 3,
