@@ -57,7 +57,7 @@ test or scenario inside it; the top-level tests are those of ``dv/tb``.
      - Start, end and retire pointer are compared as distances behind the write pointer, and an
        end that is not newer than the retire pointer gives an empty, expired range.
      - matcher testbench "retired end gives an empty expired result", ring-pipeline model,
-       top-level ``overload``
+       top-level ``overload`` and ``latency_change``
    * - R6
      - Self-trigger at latency 480: the header BCID was ``BCID_now - latency``, 480 crossings off
        the hits.
@@ -100,7 +100,8 @@ test or scenario inside it; the top-level tests are those of ``dv/tb``.
        slot number checked by the builder, and the window-close wait is bounded from acceptance.
      - matcher testbench "single upset in a trigger FIFO entry", the double-upset cases and
        "uncorrectable entry closed at once", builder testbench ``slot_mismatch_realign``,
-       top-level ``tmr_at_use_control`` and ``tmr_at_use_overflow``
+       top-level ``upsets_flop_ram`` (trigger FIFO words), ``tmr_at_use_control`` and
+       ``tmr_at_use_overflow``
    * - R12
      - 320 Mb/s with the trigger FIFO full: an L1A waits in an overflow record, EC0 comes, and the
        next L1A needs a second record.
