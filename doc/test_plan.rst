@@ -361,14 +361,14 @@ following figures.
 =================  ====================  ========
 Quantity           Measured              Target
 =================  ====================  ========
-lines              99.46% (1,281/1,288)  90%
-branches           98.85% (516/522)      90%
+lines              99.62% (1,294/1,299)  90%
+branches           99.05% (519/524)      90%
 cover points hit   94 of 94              all
-wall time          501 s
+wall time          390 s
 =================  ====================  ========
 
 All 11 runs passed, that is the ten unit testbenches and the default top-level suite of 38 tests.
-The wall time was measured on a shared 8-core machine while other jobs were running.
+The wall time was measured on an 8-core machine while other jobs were running.
 
 The arms still missed are listed below with what would reach them.
 
@@ -379,10 +379,6 @@ The arms still missed are listed below with what would reach them.
    * - Place
      - Arm
      - What would reach it
-   * - ``fv_quadrant_engine``, compare state
-     - ``lookup_failed`` arm, a failed index lookup on an entry that has not expired by age
-     - matcher "uncorrectable and unwritten index entries" drives such a lookup on quadrant 3,
-       yet the arm reads 0. The cause is not known yet.
    * - ``fv_count_spreader``
      - saturation of the backlog
      - a collector test that keeps every column losing or discarding hits until the backlog
