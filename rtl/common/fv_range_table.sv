@@ -8,9 +8,9 @@ module fv_range_table
     input  logic                          i_rst_n,
     /* verilator lint_on UNUSEDSIGNAL */
     input  logic        [ TMR_COPIES-1:0] i_rst_tmr_n,
-    input  logic        [      TAG_W-1:0] i_tag,         // current crossing
-    input  logic        [      TAG_W-1:0] i_limit,       // retire crossing less D
-    input  logic                          i_apply,       // leave and clip in this cycle
+    input  logic        [      TAG_W-1:0] i_tag,              // current crossing
+    input  logic        [      TAG_W-1:0] i_retire_crossing,
+    input  logic                          i_apply,            // leave and clip in this cycle
     input  logic                          i_loss_valid,
     input  logic        [      TAG_W-1:0] i_loss_tag,
     output loss_range_t [LOSS_RANGES-1:0] o_ranges,
@@ -21,9 +21,10 @@ module fv_range_table
 
   // TRIPLICATED TABLE
   // One flipped valid bit would lose a loss flag, so the whole table is voted, the registered
-  // compare results included. The limit is registered on entry, compared in the next cycle, and
-  // the leave and clip results are applied in the cycle after that. A range therefore leaves up
-  // to two cycles after its limit was presented, which only over-covers.
+  // compare results included. The leaving limit, the retire crossing less D, is registered on
+  // entry, compared in the next cycle, and the leave and clip results are applied in the cycle
+  // after that. A range therefore leaves up to two cycles after its limit was presented, which
+  // only over-covers.
   typedef struct packed {
     loss_range_t [LOSS_RANGES-1:0] range;
     logic [LOSS_RANGES-1:0]        leave;       // last tag was older than clip_limit
@@ -131,7 +132,7 @@ module fv_range_table
     table_nxt.clip       = clip;
     table_nxt.clip_limit = table_r.limit;
     table_nxt.newest     = table_r.newest;
-    table_nxt.limit      = i_limit;
+    table_nxt.limit      = i_retire_crossing - TAG_W'(READOUT_DELAY);
 
     if (entry && (extend || widen)) begin
       if (loss_age > newest_first_age) begin

@@ -149,16 +149,16 @@ module fv_trigger_matcher
     end
 
     fv_range_table u_late_table (
-        .i_clk       (i_clk),
-        .i_rst_n     (i_rst_n),
-        .i_rst_tmr_n (i_rst_tmr_n),
-        .i_tag       (i_timebase.tag),
-        .i_limit     (i_retire_crossing[q] - TAG_W'(READOUT_DELAY)),
-        .i_apply     (i_timebase.phase0),
-        .i_loss_valid(late_valid_r),
-        .i_loss_tag  (late_tag_r),
-        .o_ranges    (late_ranges[q]),
-        .o_mismatch  (table_mismatch[q])
+        .i_clk            (i_clk),
+        .i_rst_n          (i_rst_n),
+        .i_rst_tmr_n      (i_rst_tmr_n),
+        .i_tag            (i_timebase.tag),
+        .i_retire_crossing(i_retire_crossing[q]),
+        .i_apply          (i_timebase.phase0),
+        .i_loss_valid     (late_valid_r),
+        .i_loss_tag       (late_tag_r),
+        .o_ranges         (late_ranges[q]),
+        .o_mismatch       (table_mismatch[q])
     );
 
     fv_quadrant_engine u_engine (

@@ -291,9 +291,6 @@ module fv_ring_manager
   // DROPS
   logic             drop_valid_r;
   logic [TAG_W-1:0] drop_tag_r;
-  logic [TAG_W-1:0] leaving_limit;
-
-  assign leaving_limit = o_retire_crossing - DELAY;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -310,16 +307,16 @@ module fv_ring_manager
   end
 
   fv_range_table u_drop_table (
-      .i_clk       (i_clk),
-      .i_rst_n     (i_rst_n),
-      .i_rst_tmr_n (i_rst_tmr_n),
-      .i_tag       (i_timebase.tag),
-      .i_limit     (leaving_limit),
-      .i_apply     (1'b1),
-      .i_loss_valid(drop_valid_r),
-      .i_loss_tag  (drop_tag_r),
-      .o_ranges    (o_drop_ranges),
-      .o_mismatch  (mismatch[6])
+      .i_clk            (i_clk),
+      .i_rst_n          (i_rst_n),
+      .i_rst_tmr_n      (i_rst_tmr_n),
+      .i_tag            (i_timebase.tag),
+      .i_retire_crossing(o_retire_crossing),
+      .i_apply          (1'b1),
+      .i_loss_valid     (drop_valid_r),
+      .i_loss_tag       (drop_tag_r),
+      .o_ranges         (o_drop_ranges),
+      .o_mismatch       (mismatch[6])
   );
 
   // STATUS
