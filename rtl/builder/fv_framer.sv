@@ -438,12 +438,15 @@ module fv_framer (
 `ifndef SYNTHESIS
   logic frame_open_r;
   logic header_sent;
+  logic state_legal;
   logic state_recovered;
+
+  assign state_legal = control_r.state inside {FRAME_SYNC, FRAME_IDLE, FRAME_HEADER_1,
+      FRAME_HEADER_2, FRAME_BODY, FRAME_TRAILER_1, FRAME_TRAILER_2};
 
   // Independent record of frame boundaries as seen on the link
   assign header_sent = slot_load && !i_link_reset && (control_r.state == FRAME_IDLE) && frame_ready;
-  assign state_recovered = slot_load && !(control_r.state inside {FRAME_SYNC, FRAME_IDLE,
-      FRAME_HEADER_1, FRAME_HEADER_2, FRAME_BODY, FRAME_TRAILER_1, FRAME_TRAILER_2});
+  assign state_recovered = slot_load && !state_legal;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -506,9 +509,7 @@ module fv_framer (
   ) || between_frames);
 
   a_state_legal :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      control_r.state inside {FRAME_SYNC, FRAME_IDLE, FRAME_HEADER_1, FRAME_HEADER_2, FRAME_BODY,
-                              FRAME_TRAILER_1, FRAME_TRAILER_2});
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) state_legal);
 `endif
 
 endmodule
