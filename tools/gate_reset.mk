@@ -7,11 +7,11 @@ CELL_MODELS := \
   $(PDK_ROOT)/ihp-sg13g2/libs.ref/sg13g2_stdcell/verilog/sg13g2_udp.v
 GATE_SIM_THREADS ?= 2
 
-# $(call gate_sim_command,NETLIST,FILE_LIST,TOP,SEED): the netlist with a testbench
+# $(call gate_sim_command,NETLIST,FILE_LIST,TOP,SEED,PLUSARGS): the netlist with a testbench
 gate_sim_command = $(POPPY) sim -nospecify -DFUNCTIONAL --timescale 1ns/10ps \
   --threads $(GATE_SIM_THREADS) $(addprefix -v ,$(CELL_MODELS) $(MACRO_MODELS)) $(1) -f $(2) \
-  --top $(3) --seed $(4)
+  --top $(3) --seed $(4) $(5)
 
-# $(call rtl_x_sim_command,RTL_LIST,FILE_LIST,TOP,SEED): the RTL with the same testbench
+# $(call rtl_x_sim_command,RTL_LIST,FILE_LIST,TOP,SEED,PLUSARGS): the RTL with the same testbench
 rtl_x_sim_command = $(POPPY) sim --threads $(GATE_SIM_THREADS) -f $(1) -f $(2) --top $(3) \
-  --seed $(4)
+  --seed $(4) $(5)
