@@ -189,17 +189,21 @@ include dv/formal/formal.mk
 
 # GATE-LEVEL RESET
 # The synthesized netlist and the RTL start from X and must leave reset with every control output
-# known. Synthesis runs again first when a source is newer than the netlist. A run passes only
-# with exit status 0 and the testbench's own pass line.
+# known, first with the I2C bus idle and then while every register is read back. Synthesis runs
+# again first when a source is newer than the netlist. A run passes only with exit status 0 and
+# the testbench's own pass line.
 include tools/gate_reset.mk
 GATE_RESET := $(BUILD)/gate/reset
-GATE_RESET_RESULTS := $(GATE_RESET)/netlist.result $(GATE_RESET)/rtl.result
+GATE_RESET_RESULTS := $(addprefix $(GATE_RESET)/,netlist.result rtl.result \
+  netlist_read.result rtl_read.result)
 GATE_NETLIST := $(BUILD)/synth/$(TOP).v
 GATE_TB := dv/gate/tb_gate_reset.f
 GATE_TB_TOP := tb_gate_reset
 GATE_TIMEOUT ?= 3600
-GATE_NETLIST_RUN = $(call gate_sim_command,$(GATE_NETLIST),$(GATE_TB),$(GATE_TB_TOP),$(SIM4_SEED))
-GATE_RTL_RUN = $(call rtl_x_sim_command,$(SIM_LIST),$(GATE_TB),$(GATE_TB_TOP),$(SIM4_SEED))
+GATE_READ := +read_registers
+GATE_NETLIST_RUN = \
+  $(call gate_sim_command,$(GATE_NETLIST),$(GATE_TB),$(GATE_TB_TOP),$(SIM4_SEED),$(1))
+GATE_RTL_RUN = $(call rtl_x_sim_command,$(SIM_LIST),$(GATE_TB),$(GATE_TB_TOP),$(SIM4_SEED),$(1))
 
 define gate_reset_run
 status=0; timeout $(GATE_TIMEOUT) $(2) > $(@D)/$(3).log 2>&1 || status=$$?; \
@@ -207,7 +211,7 @@ if [ $$status -eq 124 ]; then echo "TIMEOUT $(1) (after $(GATE_TIMEOUT) s, see $
 elif [ $$status -ne 0 ]; then echo "FAIL $(1) (exit $$status, see $(@D)/$(3).log)"; \
 elif ! grep -q '^PASS reset from X' $(@D)/$(3).log; then echo "FAIL $(1) (no pass line)"; \
 else echo "PASS $(1)"; fi > $@; \
-grep -E '^(PASS|FAIL) reset from X|^[0-9]+ passed, [0-9]+ failed' $(@D)/$(3).log | \
+grep -E '^(PASS reset from X|registers after reset|[0-9]+ passed, [0-9]+ failed)' $(@D)/$(3).log | \
   sed 's|^|  $(1): |' || true
 endef
 
@@ -224,11 +228,19 @@ gate-reset: tools-present
 
 $(GATE_RESET)/netlist.result: FORCE
 	@mkdir -p $(@D)
-	@$(call gate_reset_run,netlist from X,$(GATE_NETLIST_RUN),netlist)
+	@$(call gate_reset_run,netlist from X,$(call GATE_NETLIST_RUN,),netlist)
 
 $(GATE_RESET)/rtl.result: FORCE
 	@mkdir -p $(@D)
-	@$(call gate_reset_run,RTL from X,$(GATE_RTL_RUN),rtl)
+	@$(call gate_reset_run,RTL from X,$(call GATE_RTL_RUN,),rtl)
+
+$(GATE_RESET)/netlist_read.result: FORCE
+	@mkdir -p $(@D)
+	@$(call gate_reset_run,netlist with reads,$(call GATE_NETLIST_RUN,$(GATE_READ)),netlist_read)
+
+$(GATE_RESET)/rtl_read.result: FORCE
+	@mkdir -p $(@D)
+	@$(call gate_reset_run,RTL with reads,$(call GATE_RTL_RUN,$(GATE_READ)),rtl_read)
 
 # MUTANTS
 mutants:

@@ -17,6 +17,7 @@ module tb_gate_reset;
   localparam int RUN_CYCLES = 4000;  // cycles after the internal reset
   localparam int REPORT_LIMIT = 20;
   localparam logic [ADDRESS_W-1:0] I2C_ADDRESS = 3'b101;
+  localparam int QUARTER = 20;  // cycles per quarter of the SCL period, 1 MHz
 
   // SPECIFIED VALUES
   localparam int SYNC_STAGES = 2;
@@ -25,6 +26,30 @@ module tb_gate_reset;
   localparam logic [LINK_W-1:0] SYNC_WORD = 16'h5AC3;
   localparam int SYNC_BURST = 16;
   localparam int IDLE_RUN_MAX = 255;
+  localparam logic [7:0] DEVICE_WRITE = {4'b1110, I2C_ADDRESS, 1'b0};
+  localparam logic [7:0] DEVICE_READ = {4'b1110, I2C_ADDRESS, 1'b1};
+
+  // Registers read back after reset, with their reset values. CLEAR is write only and is checked
+  // for known bits alone.
+  localparam int REGISTERS = 43;
+  localparam int CLEAR_ADDRESS = 16'h000A;
+  localparam int COUNTER_BASE = 16'h0040;
+  localparam int COUNTERS = 30;
+  localparam logic [15:0] CONFIG_RESET[13] = '{
+      16'hF5C0,
+      16'd480,
+      16'h0011,
+      16'd8,
+      16'd2,
+      16'd0,
+      16'd16,
+      16'd481,
+      16'd3564,
+      16'd128,
+      16'd0,
+      16'd0,
+      16'd8
+  };
 
   // Cycle n is the time after the n-th rising edge of the clock. The internal reset is asserted
   // at the edges RESET_START to RESET_END.
@@ -59,7 +84,8 @@ module tb_gate_reset;
   logic [   COMMAND_W-1:0] command = IDLE_COMMAND;
   logic [   ADDRESS_W-1:0] i2c_address = I2C_ADDRESS;
   logic                    scl = 1'b1;
-  logic                    sda = 1'b1;
+  logic                    master_sda = 1'b1;
+  logic                    sda;
   logic [      PIXELS-1:0] inject;
   logic                    sda_oe;
   logic [      LINK_W-1:0] link_word;
@@ -87,6 +113,10 @@ module tb_gate_reset;
 
   always #HALF_PERIOD clk = ~clk;
 
+  // The bus reads an unknown enable as released, so that the input stays known. The enable itself
+  // is checked in every cycle.
+  assign sda = master_sda && sda_oe !== 1'b1;
+
   // RESULTS
   int cycle = 0;
   int passed = 0;
@@ -98,6 +128,9 @@ module tb_gate_reset;
   int sync_words = 0;
   int idle_run = 0;
   logic [LINK_W-1:0] previous_word;
+  bit i2c_active = 1'b0;
+  int registers_read = 0;
+  int registers_wrong = 0;
 
   function automatic void check(input bit condition, input string what);
     if (condition) begin
@@ -177,7 +210,8 @@ module tb_gate_reset;
 
     if (cycle > RESET_END) begin
       check(busy === 1'b0, $sformatf("o_busy %b with no trigger pending", busy));
-      check(sda_oe === 1'b0, $sformatf("o_sda_oe %b with the I2C bus idle", sda_oe));
+      if (!i2c_active)
+        check(sda_oe === 1'b0, $sformatf("o_sda_oe %b with the I2C bus idle", sda_oe));
       check(inject === '0, $sformatf("o_inject %h with no CAL command", inject));
       check_link();
     end
@@ -187,6 +221,107 @@ module tb_gate_reset;
     bc_strobe <= ~bc_strobe;
   end
 
+  // I2C MASTER
+  // Bits change in the middle of SCL low and are sampled in the middle of SCL high.
+  task automatic wait_quarter();
+    repeat (QUARTER) @(negedge clk);
+  endtask
+
+  task automatic i2c_start();
+    master_sda = 1'b1;
+    wait_quarter();
+    scl = 1'b1;
+    wait_quarter();
+    master_sda = 1'b0;
+    wait_quarter();
+    scl = 1'b0;
+    wait_quarter();
+  endtask
+
+  task automatic i2c_stop();
+    master_sda = 1'b0;
+    wait_quarter();
+    scl = 1'b1;
+    wait_quarter();
+    master_sda = 1'b1;
+    wait_quarter();
+  endtask
+
+  task automatic i2c_bit(input logic value, output logic seen);
+    master_sda = value;
+    wait_quarter();
+    scl = 1'b1;
+    wait_quarter();
+    seen = master_sda & ~sda_oe;
+    wait_quarter();
+    scl = 1'b0;
+    wait_quarter();
+  endtask
+
+  task automatic i2c_write_byte(input logic [7:0] value, input string what);
+    logic seen;
+    for (int position = 7; position >= 0; position--) begin
+      i2c_bit(value[position], seen);
+    end
+    i2c_bit(1'b1, seen);
+    check(seen === 1'b0, $sformatf("no acknowledge of %s (SDA %b)", what, seen));
+  endtask
+
+  task automatic i2c_read_byte(input bit last, output logic [7:0] value);
+    logic seen;
+    for (int position = 7; position >= 0; position--) begin
+      i2c_bit(1'b1, seen);
+      value[position] = seen;
+    end
+    i2c_bit(last, seen);
+  endtask
+
+  // Reads count registers from address first, in one transfer.
+  task automatic read_block(input int first, input int count, output logic [15:0] values[$]);
+    logic [7:0] high;
+    logic [7:0] low;
+    values = {};
+    i2c_start();
+    i2c_write_byte(DEVICE_WRITE, "the device address");
+    i2c_write_byte(first[15:8], "the register address");
+    i2c_write_byte(first[7:0], "the register address");
+    i2c_start();
+    i2c_write_byte(DEVICE_READ, "the device address for reading");
+    for (int index = 0; index < count; index++) begin
+      i2c_read_byte(1'b0, high);
+      i2c_read_byte(index == count - 1, low);
+      values.push_back({high, low});
+    end
+    i2c_stop();
+  endtask
+
+  function automatic void check_register(input int address, input logic [15:0] value,
+                                         input logic [15:0] expected, input bit known_only);
+    registers_read++;
+    if ($isunknown(value) || (!known_only && value !== expected)) begin
+      registers_wrong++;
+      failed++;
+      $error("register %h reads %h, expected %h", address[15:0], value, expected);
+    end else begin
+      passed++;
+    end
+  endfunction
+
+  task automatic read_registers();
+    logic [15:0] values[$];
+    i2c_active = 1'b1;
+    read_block(0, $size(CONFIG_RESET), values);
+    foreach (values[index]) begin
+      check_register(index, values[index], CONFIG_RESET[index], index == CLEAR_ADDRESS);
+    end
+    read_block(COUNTER_BASE, COUNTERS, values);
+    foreach (values[index]) begin
+      check_register(COUNTER_BASE + index, values[index], '0, 1'b0);
+    end
+    wait_quarter();
+    i2c_active = 1'b0;
+  endtask
+
   // SUMMARY
   initial begin
     for (int index = 0; index < OUTPUTS; index++) begin
@@ -194,6 +329,8 @@ module tb_gate_reset;
       last_unknown[index]   = -1;
     end
 
+    scl = 1'b1;
+    master_sda = 1'b1;
     wait (cycle == LAST_CYCLE + 1);
 
     check(first_valid >= 0, "o_link_valid never rose after reset");
@@ -206,6 +343,17 @@ module tb_gate_reset;
     end
     $display("link: first word slot in cycle %0d, %0d slots, %0d sync words", first_valid,
              valid_slots, sync_words);
+
+    if ($test$plusargs("read_registers")) begin
+      int unknown_before;
+      @(negedge clk);
+      unknown_before = unknown_cycles[SDA_OE];
+      read_registers();
+      check(registers_read == REGISTERS, $sformatf("%0d registers read", registers_read));
+      $display(
+          "registers after reset: %0d read, %0d wrong or unknown, o_sda_oe unknown in %0d cycles",
+          registers_read, registers_wrong, unknown_cycles[SDA_OE] - unknown_before);
+    end
 
     if (failed == 0) begin
       $display("PASS reset from X: control outputs known from cycle %0d, link word from cycle %0d",
