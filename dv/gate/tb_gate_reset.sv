@@ -31,11 +31,12 @@ module tb_gate_reset;
 
   // Registers read back after reset, with their reset values. CLEAR is write only and is checked
   // for known bits alone.
-  localparam int REGISTERS = 43;
+  localparam int CONFIG_REGISTERS = 13;
   localparam int CLEAR_ADDRESS = 16'h000A;
   localparam int COUNTER_BASE = 16'h0040;
   localparam int COUNTERS = 30;
-  localparam logic [15:0] CONFIG_RESET[13] = '{
+  localparam int REGISTERS = CONFIG_REGISTERS + COUNTERS;
+  localparam logic [15:0] CONFIG_RESET[CONFIG_REGISTERS] = '{
       16'hF5C0,
       16'd480,
       16'h0011,
@@ -310,7 +311,7 @@ module tb_gate_reset;
   task automatic read_registers();
     logic [15:0] values[$];
     i2c_active = 1'b1;
-    read_block(0, $size(CONFIG_RESET), values);
+    read_block(0, CONFIG_REGISTERS, values);
     foreach (values[index]) begin
       check_register(index, values[index], CONFIG_RESET[index], index == CLEAR_ADDRESS);
     end
@@ -329,8 +330,6 @@ module tb_gate_reset;
       last_unknown[index]   = -1;
     end
 
-    scl = 1'b1;
-    master_sda = 1'b1;
     wait (cycle == LAST_CYCLE + 1);
 
     check(first_valid >= 0, "o_link_valid never rose after reset");
