@@ -1,5 +1,6 @@
 #include "tests.h"
 #include "tests_errors.h"
+#include "tests_release.h"
 
 #include <algorithm>
 #include <cinttypes>
@@ -830,6 +831,16 @@ const std::vector<TestCase>& test_cases() {
       {"l1a_burst_20", 305, 2000000, false, l1a_burst_20},
       {"burst_absorbed", 306, 4000000, false, burst_absorbed},
       {"link_reset_corners", 307, 3000000, false, link_reset_corners},
+      {"register_defaults", 401, 1000000, false, register_defaults},
+      {"register_limits", 402, 1000000, false, register_limits},
+      {"clear_register", 403, 1000000, false, clear_register},
+      {"busy_thresholds", 404, 1000000, false, busy_thresholds},
+      {"command_meetings", 405, 1000000, false, command_meetings},
+      {"self_threshold_mask", 406, 1000000, false, self_threshold_mask},
+      {"writes_during_frames", 407, 1000000, false, writes_during_frames},
+      {"reset_during_i2c", 408, 1000000, false, reset_during_i2c},
+      {"counter_saturation", 409, 1000000, false, counter_saturation},
+      {"wrap_points", 410, 1000000, false, wrap_points},
       {"burst_absorbed_long", 308, 12000000, true, burst_absorbed_long},
       {"upsets_long", 212, 7000000, true, upsets_long},
   };

@@ -1,0 +1,18 @@
+#pragma once
+
+#include "bench.h"
+
+namespace tb {
+
+void register_defaults(Bench& bench);
+void register_limits(Bench& bench);
+void clear_register(Bench& bench);
+void busy_thresholds(Bench& bench);
+void command_meetings(Bench& bench);
+void self_threshold_mask(Bench& bench);
+void writes_during_frames(Bench& bench);
+void reset_during_i2c(Bench& bench);
+void counter_saturation(Bench& bench);
+void wrap_points(Bench& bench);
+
+}  // namespace tb
