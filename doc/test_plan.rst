@@ -352,6 +352,68 @@ Top-level tests are named as in ``dv/tb``, unit tests by their testbench and tes
      - ``fv_quadrant_collector_cover.phase0_store``
      - top-level ``target``, collector testbench
 
+Rules without a cover point
+---------------------------
+
+Some rules of the interface specification show only at the ports and registers and have no
+cover point. Each row names such a rule and the top-level test that checks it, with expected
+values from the register header, the specification or the transaction-level model.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 62 38
+
+   * - Rule
+     - Test
+   * - Every register reads its reset value after a reset that comes with traffic running, a
+       changed setup and a lowered late bound still holding the search bound
+     - ``register_defaults``
+   * - A field value outside its range stores the nearest limit, and bits outside the fields
+       read 0
+     - ``register_limits``
+   * - Unlisted addresses read 0 and ignore writes, a write runs on through them, and read-only
+       registers ignore writes
+     - ``register_limits``
+   * - The seven other pin addresses and other device addresses get no acknowledge
+     - ``register_limits``
+   * - Each ``CLEAR`` bit clears its own group only, and counting goes on after a clear
+     - ``clear_register``
+   * - A lost second hit steps both ``LOST_COUNT`` of its pixel and counter 21
+     - ``clear_register``
+   * - A quadrant stores at most one hit per cycle, so the rest of a long burst is lost or late
+     - ``clear_register``
+   * - ``o_busy`` is high with 24 or more triggers pending and low with fewer
+     - ``busy_thresholds``
+   * - ``o_busy`` is high while a ring has fewer free entries than ``RING_BUSY_FREE`` (1,023
+       with one and two hits, 1,024 with full and empty rings), and low again once hits are
+       retired after ``R``
+     - ``busy_thresholds``
+   * - ``STATUS`` bit 8 reads ``o_busy``
+     - ``busy_thresholds``
+   * - L1A + BC0 and BC0 + EC0 on and off orbit, and header BCIDs of triggers older than the orbit
+     - ``command_meetings``
+   * - An external L1A in the crossing of a calibration or self trigger is ignored and counted,
+       and the internal trigger is accepted
+     - ``command_meetings``
+   * - CAL drives ``o_inject`` in the self mode, and its pulse counts towards ``SELF_THRESHOLD``
+     - ``command_meetings``
+   * - Masked pixels count neither towards ``SELF_THRESHOLD`` nor in frames, at thresholds 1, 8
+       and 256
+     - ``self_threshold_mask``
+   * - A ``LINK_RATE`` write takes effect between frames
+     - ``writes_during_frames``
+   * - A ``WINDOW`` write leaves pending triggers with the window of their acceptance
+     - ``writes_during_frames``
+   * - Reset during an I2C write or read leaves every register at its default, and the target
+       answers the next transfer
+     - ``reset_during_i2c``
+   * - Counters saturate at 0xFFFF, and neither a write to a counter nor a ``CLEAR`` of the
+       lost-hit counters touches a stepping counter
+     - ``counter_saturation``
+   * - The L1ID wraps modulo 4,096, with EC0 just after the wrap and together with BC0, and the
+       BCID runs through the longest orbit with L1As in its last and first crossing
+     - ``wrap_points``
+
 Results
 -------
 
