@@ -413,6 +413,14 @@ values from the register header, the specification or the transaction-level mode
    * - The L1ID wraps modulo 4,096, with EC0 just after the wrap and together with BC0, and the
        BCID runs through the longest orbit with L1As in its last and first crossing
      - ``wrap_points``
+   * - Counter 27 counts every frame sent
+     - ``wrap_points``
+   * - A fifth waiting CAL, the second of two calibration L1As due in one crossing and a
+       calibration L1A due after the source has left the calibration mode are each ignored and
+       counted
+     - ``calibration_queue``
+   * - The two bytes of a register read belong to one value, taken when the high byte is sent
+     - ``read_capture``
 
 Results
 -------

@@ -841,6 +841,8 @@ const std::vector<TestCase>& test_cases() {
       {"reset_during_i2c", 408, 1000000, false, reset_during_i2c},
       {"counter_saturation", 409, 1000000, false, counter_saturation},
       {"wrap_points", 410, 1000000, false, wrap_points},
+      {"calibration_queue", 411, 1000000, false, calibration_queue},
+      {"read_capture", 412, 1000000, false, read_capture},
       {"burst_absorbed_long", 308, 12000000, true, burst_absorbed_long},
       {"upsets_long", 212, 7000000, true, upsets_long},
   };

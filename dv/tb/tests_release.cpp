@@ -673,6 +673,10 @@ void wrap_points(Bench& bench) {
   bench.run_until(std::max(base + kSpacing * kTriggers, with_bc0) + 10);
   bench.finish();
   bench.checker.observer = nullptr;
+
+  // overflow records, expired triggers, slot mismatches, accepted triggers and frames sent
+  uint16_t frames = static_cast<uint16_t>(bench.checker.tally().frames);
+  expect_values(bench, FV_ROC_COUNTER(23), {0, 0, 0, frames, frames}, "after the run");
   std::printf("  %" PRIu64 " frames, %" PRIu64 " overflow frames, %d with L1ID 0, highest L1ID %d\n",
               bench.checker.tally().frames, bench.checker.tally().overflow_frames, zeros, highest);
   bench.check(bench.checker.tally().overflow_frames == 0,
@@ -681,6 +685,101 @@ void wrap_points(Bench& bench) {
   bench.check(highest == fv::kL1idModulus - 1 && zeros == 4,
               "expected L1IDs up to 4095 and four frames with L1ID 0, seen highest " +
                   std::to_string(highest) + " and " + std::to_string(zeros));
+}
+
+// CALIBRATION QUEUE
+
+// Five CALs in a row find four places. Then a CAL with CAL_DELAY 511 waits across a write that
+// lowers CAL_DELAY to 16, and a later CAL falls due in the same crossing. Last, a CAL waits
+// across a write that leaves the calibration mode. INJECT_ENABLE stays 0, so no pixel is pulsed.
+void calibration_queue(Bench& bench) {
+  begin(bench, {{FV_ROC_TRIGGER_SOURCE, FV_ROC_TRIGGER_SOURCE_CALIBRATION}, {FV_ROC_CAL_DELAY, 100}});
+  bench.front_end.set_occupancy(0.01);
+  uint64_t first = bench.crossing() + 10;
+  for (int index = 0; index < 5; ++index) bench.commands.schedule(first + index, command::kCal);
+  bench.run_until(first + 5 + 101 + 20);
+  bench.drain();
+  uint64_t queued = bench.checker.tally().frames;
+  uint16_t ignored = read_one(bench, FV_ROC_COUNTER(kIgnoredCounter));
+  std::printf("  five CALs: %" PRIu64 " frames, COUNTER[22] %d\n", queued, ignored);
+  bench.check(queued == 4, "five CALs in a row: expected 4 frames, seen " + std::to_string(queued));
+  bench.check(ignored == 1, "five CALs in a row: expected COUNTER[22] 1, seen " +
+                                std::to_string(ignored));
+
+  // A CAL placed 300 crossings before the SCL edge of a write falls due well after it.
+  auto cal_across_write = [&](uint16_t address, uint16_t value) {
+    uint64_t start = bench.cycle() + 1;
+    int number = bench.i2c.write(address, {value});
+    uint64_t edge = byte_end_cycle(start, 4);
+    uint64_t early = bench.crossing() + (edge - bench.cycle()) / 2 - 300;
+    bench.commands.schedule(early, command::kCal);
+    bench.wait_i2c(number);
+    return early;
+  };
+
+  // two calibration L1As due in one crossing
+  bench.write(FV_ROC_CAL_DELAY, FV_ROC_CAL_DELAY_MAX);
+  uint64_t early = cal_across_write(FV_ROC_CAL_DELAY, FV_ROC_CAL_DELAY_MIN);
+  uint64_t due = early + 1 + FV_ROC_CAL_DELAY_MAX;
+  uint64_t late = due - 1 - FV_ROC_CAL_DELAY_MIN;
+  bench.check(late > bench.crossing() + 2, "second CAL would come before the write ended");
+  bench.commands.schedule(late, command::kCal);
+  bench.run_until(due + 20);
+  std::printf("  two calibration L1As due in crossing %" PRIu64 ", the model counts %d meetings\n",
+              due, bench.model.collisions());
+
+  // the source leaves the calibration mode while a CAL waits
+  bench.drain();
+  bench.write(FV_ROC_CAL_DELAY, FV_ROC_CAL_DELAY_MAX);
+  early = cal_across_write(FV_ROC_TRIGGER_SOURCE, FV_ROC_TRIGGER_SOURCE_EXTERNAL);
+  due = early + 1 + FV_ROC_CAL_DELAY_MAX;
+  bench.run_until(due + 20);
+  bench.commands.schedule(bench.crossing() + 5, command::kL1a);
+  bench.run(20);
+  bench.finish();
+
+  uint64_t frames = bench.checker.tally().frames;
+  ignored = read_one(bench, FV_ROC_COUNTER(kIgnoredCounter));
+  std::printf("  in all: %" PRIu64 " frames, COUNTER[22] %d\n", frames, ignored);
+  bench.check(frames == 6, "expected 6 frames in all, seen " + std::to_string(frames));
+  bench.check(ignored == 3, "expected COUNTER[22] 3 in all, seen " + std::to_string(ignored));
+}
+
+// READ CAPTURE
+
+// COUNTER[9] steps in every crossing while it is read. Its high byte is sent some 240 crossings
+// after the steps begin and its low byte some 360 crossings later, so a value whose two bytes
+// were taken at different times falls far outside the count during the high byte.
+void read_capture(Bench& bench) {
+  begin(bench, {});
+  bench.commands.stop_orbit();
+  int period = Bench::scl_period;
+  uint64_t start = bench.cycle() + 1;
+  int number = bench.i2c.read(FV_ROC_COUNTER(kCommandErrorCounter), 1);
+  uint64_t high_byte = start + 3 * period / 4 + static_cast<uint64_t>(9 * period) * 4 + period;
+  uint64_t high_crossing = bench.crossing() + (high_byte - bench.cycle()) / 2;
+  uint64_t first = high_crossing - 240;
+  uint64_t last = high_crossing + 800;
+  for (uint64_t crossing = first; crossing <= last; ++crossing)
+    bench.commands.schedule(crossing, 0x00);
+  bench.wait_i2c(number);
+  uint16_t value = bench.i2c.result(number).data[0];
+
+  // one SCL period of slack before the high byte, none after it
+  int lower = 0, upper = 0;
+  for (uint64_t crossing = first; crossing <= last; ++crossing) {
+    uint64_t strobe = bench.strobe_cycle(static_cast<int64_t>(crossing));
+    lower += strobe + period <= high_byte;
+    upper += strobe <= high_byte + 8 * period;
+  }
+  std::printf("  COUNTER[9] read as %d, steps before the high byte %d to %d\n", value, lower,
+              upper);
+  if (value < lower || value > upper)
+    bench.error("COUNTER[9] read while stepping: expected a count from " + std::to_string(lower) +
+                " to " + std::to_string(upper) + ", seen " + std::to_string(value) + " (" +
+                hex(value) + ")");
+  bench.run_until(last + 5);
+  bench.finish();
 }
 
 }  // namespace tb

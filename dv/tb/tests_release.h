@@ -14,5 +14,7 @@ void writes_during_frames(Bench& bench);
 void reset_during_i2c(Bench& bench);
 void counter_saturation(Bench& bench);
 void wrap_points(Bench& bench);
+void calibration_queue(Bench& bench);
+void read_capture(Bench& bench);
 
 }  // namespace tb
