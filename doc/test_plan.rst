@@ -421,6 +421,9 @@ values from the register header, the specification or the transaction-level mode
      - ``calibration_queue``
    * - The two bytes of a register read belong to one value, taken when the high byte is sent
      - ``read_capture``
+   * - A calibration trigger keeps the ``LATENCY`` read with its CAL across a write that lowers
+       it (fails at present, listed in the known failures)
+     - ``calibration_latency``
 
 Results
 -------

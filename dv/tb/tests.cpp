@@ -843,6 +843,7 @@ const std::vector<TestCase>& test_cases() {
       {"wrap_points", 410, 1000000, false, wrap_points},
       {"calibration_queue", 411, 1000000, false, calibration_queue},
       {"read_capture", 412, 1000000, false, read_capture},
+      {"calibration_latency", 413, 1000000, false, calibration_latency},
       {"burst_absorbed_long", 308, 12000000, true, burst_absorbed_long},
       {"upsets_long", 212, 7000000, true, upsets_long},
   };

@@ -60,6 +60,18 @@ uint64_t byte_end_cycle(uint64_t start, int byte) {
   return start + 3 * period / 4 + static_cast<uint64_t>(9 * period) * byte + 8 * period;
 }
 
+// A CAL placed 300 crossings before the SCL edge of a write falls due well after it, at
+// CAL_DELAY 511. Returns the crossing of the CAL.
+uint64_t cal_across_write(Bench& bench, uint16_t address, uint16_t value) {
+  uint64_t start = bench.cycle() + 1;
+  int number = bench.i2c.write(address, {value});
+  uint64_t edge = byte_end_cycle(start, 4);
+  uint64_t cal = bench.crossing() + (edge - bench.cycle()) / 2 - 300;
+  bench.commands.schedule(cal, command::kCal);
+  bench.wait_i2c(number);
+  return cal;
+}
+
 int column_pixel(int column, int row) { return fv::pixel_index(column, row); }
 
 // Register values after reset, from the register header
@@ -124,8 +136,8 @@ void expect_status_busy(Bench& bench, const std::string& what) {
 
 // REGISTER RESET VALUES
 
-// Every register is moved off its default, counters and lost-hit counters step and a lowered
-// late bound holds the search bound up, then reset comes with traffic running.
+// The settings leave their defaults, counters and lost-hit counters step and a lowered late
+// bound holds the search bound up, then reset comes with traffic running.
 void register_defaults(Bench& bench) {
   bench.reset();
   bench.write(FV_ROC_LATENCY, {100, 0x0053, 15, FV_ROC_LINK_RATE_640, 0, 40, 300, 200, 500});
@@ -555,8 +567,7 @@ void writes_during_frames(Bench& bench) {
 
   // WINDOW 3/3 to 0/0 with triggers waiting; each frame keeps the window of its acceptance
   size_t before_window = frames.size();
-  auto window = write_with_frames(FV_ROC_WINDOW, 0x0000, 40, 10);
-  (void)window;
+  write_with_frames(FV_ROC_WINDOW, 0x0000, 40, 10);
   size_t pending = bench.model.expected().size();
   uint64_t after_window = bench.crossing() + 5;
   for (int index = 0; index < 4; ++index)
@@ -706,20 +717,9 @@ void calibration_queue(Bench& bench) {
   bench.check(ignored == 1, "five CALs in a row: expected COUNTER[22] 1, seen " +
                                 std::to_string(ignored));
 
-  // A CAL placed 300 crossings before the SCL edge of a write falls due well after it.
-  auto cal_across_write = [&](uint16_t address, uint16_t value) {
-    uint64_t start = bench.cycle() + 1;
-    int number = bench.i2c.write(address, {value});
-    uint64_t edge = byte_end_cycle(start, 4);
-    uint64_t early = bench.crossing() + (edge - bench.cycle()) / 2 - 300;
-    bench.commands.schedule(early, command::kCal);
-    bench.wait_i2c(number);
-    return early;
-  };
-
   // two calibration L1As due in one crossing
   bench.write(FV_ROC_CAL_DELAY, FV_ROC_CAL_DELAY_MAX);
-  uint64_t early = cal_across_write(FV_ROC_CAL_DELAY, FV_ROC_CAL_DELAY_MIN);
+  uint64_t early = cal_across_write(bench, FV_ROC_CAL_DELAY, FV_ROC_CAL_DELAY_MIN);
   uint64_t due = early + 1 + FV_ROC_CAL_DELAY_MAX;
   uint64_t late = due - 1 - FV_ROC_CAL_DELAY_MIN;
   bench.check(late > bench.crossing() + 2, "second CAL would come before the write ended");
@@ -731,7 +731,7 @@ void calibration_queue(Bench& bench) {
   // the source leaves the calibration mode while a CAL waits
   bench.drain();
   bench.write(FV_ROC_CAL_DELAY, FV_ROC_CAL_DELAY_MAX);
-  early = cal_across_write(FV_ROC_TRIGGER_SOURCE, FV_ROC_TRIGGER_SOURCE_EXTERNAL);
+  early = cal_across_write(bench, FV_ROC_TRIGGER_SOURCE, FV_ROC_TRIGGER_SOURCE_EXTERNAL);
   due = early + 1 + FV_ROC_CAL_DELAY_MAX;
   bench.run_until(due + 20);
   bench.commands.schedule(bench.crossing() + 5, command::kL1a);
@@ -743,6 +743,30 @@ void calibration_queue(Bench& bench) {
   std::printf("  in all: %" PRIu64 " frames, COUNTER[22] %d\n", frames, ignored);
   bench.check(frames == 6, "expected 6 frames in all, seen " + std::to_string(frames));
   bench.check(ignored == 3, "expected COUNTER[22] 3 in all, seen " + std::to_string(ignored));
+}
+
+// A CAL waits across a write that lowers LATENCY from 480 to 100. Its trigger keeps the LATENCY
+// read with the CAL, and its data may be retired under the new one.
+void calibration_latency(Bench& bench) {
+  begin(bench, {{FV_ROC_TRIGGER_SOURCE, FV_ROC_TRIGGER_SOURCE_CALIBRATION},
+                {FV_ROC_CAL_DELAY, FV_ROC_CAL_DELAY_MAX}});
+  bench.front_end.set_occupancy(0.01);
+  bench.run(20);
+  int64_t written = static_cast<int64_t>(bench.crossing());
+  uint64_t cal = cal_across_write(bench, FV_ROC_LATENCY, 100);
+  uint64_t due = cal + 1 + FV_ROC_CAL_DELAY_MAX;
+  bench.checker.allow_expired(written, static_cast<int64_t>(due) + 5);
+  bench.checker.observer = [&](const LinkFrame& link, const fv::ExpectedFrame& expected) {
+    std::printf("  trigger of the CAL in crossing %" PRIu64 ": T tag %d expected (LATENCY 480), "
+                "%d seen\n",
+                cal, expected.frame.tag, link.frame.tag);
+  };
+  bench.run_until(due + 40);
+  bench.checker.observer = nullptr;
+  bench.write(FV_ROC_TRIGGER_SOURCE, FV_ROC_TRIGGER_SOURCE_EXTERNAL);
+  bench.finish();
+  bench.check(bench.checker.tally().frames == 1,
+              "expected one frame, seen " + std::to_string(bench.checker.tally().frames));
 }
 
 // READ CAPTURE

@@ -15,6 +15,7 @@ void reset_during_i2c(Bench& bench);
 void counter_saturation(Bench& bench);
 void wrap_points(Bench& bench);
 void calibration_queue(Bench& bench);
+void calibration_latency(Bench& bench);
 void read_capture(Bench& bench);
 
 }  // namespace tb
