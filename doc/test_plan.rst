@@ -424,6 +424,10 @@ values from the register header, the specification or the transaction-level mode
    * - A calibration trigger keeps the ``LATENCY`` read with its CAL across a write that lowers
        it (fails at present, listed in the known failures)
      - ``calibration_latency``
+   * - A calibration trigger accepted after a ``WINDOW`` write takes the new window
+     - ``calibration_window``
+   * - Triggers pending across a write that lowers ``LATENCY`` keep ``T`` and their data
+     - ``latency_write_pending``
 
 Results
 -------

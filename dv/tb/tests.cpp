@@ -844,6 +844,8 @@ const std::vector<TestCase>& test_cases() {
       {"calibration_queue", 411, 1000000, false, calibration_queue},
       {"read_capture", 412, 1000000, false, read_capture},
       {"calibration_latency", 413, 1000000, false, calibration_latency},
+      {"calibration_window", 414, 1000000, false, calibration_window},
+      {"latency_write_pending", 415, 1000000, false, latency_write_pending},
       {"burst_absorbed_long", 308, 12000000, true, burst_absorbed_long},
       {"upsets_long", 212, 7000000, true, upsets_long},
   };

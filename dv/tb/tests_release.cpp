@@ -769,6 +769,56 @@ void calibration_latency(Bench& bench) {
               "expected one frame, seen " + std::to_string(bench.checker.tally().frames));
 }
 
+// A CAL waits across a write of WINDOW. Its trigger is accepted after the write and takes the
+// new window.
+void calibration_window(Bench& bench) {
+  begin(bench, {{FV_ROC_TRIGGER_SOURCE, FV_ROC_TRIGGER_SOURCE_CALIBRATION},
+                {FV_ROC_CAL_DELAY, FV_ROC_CAL_DELAY_MAX}});
+  bench.front_end.set_occupancy(0.01);
+  bench.run(20);
+  uint64_t cal = cal_across_write(bench, FV_ROC_WINDOW, 0x0037);
+  bench.run_until(cal + 1 + FV_ROC_CAL_DELAY_MAX + 40);
+  bench.write(FV_ROC_TRIGGER_SOURCE, FV_ROC_TRIGGER_SOURCE_EXTERNAL);
+  bench.finish();
+  bench.check(bench.checker.tally().frames == 1,
+              "expected one frame, seen " + std::to_string(bench.checker.tally().frames));
+}
+
+// LATENCY WRITE WITH TRIGGERS PENDING
+
+// Eight L1As wait for the link at 640 Mb/s when a write lowers LATENCY from 200 to 32. Their
+// triggers keep T, and retirement keeps their data, so their frames are complete and carry no
+// expired flag. Only the L1As after the write may find their data retired.
+void latency_write_pending(Bench& bench) {
+  begin(bench, {{FV_ROC_LATENCY, 200},
+                {FV_ROC_WINDOW, 0x0033},
+                {FV_ROC_LINK_RATE, FV_ROC_LINK_RATE_640}});
+  bench.front_end.set_occupancy(0.01);
+  bench.run(50);
+
+  uint64_t start = bench.cycle() + 1;
+  int number = bench.i2c.write(FV_ROC_LATENCY, {32});
+  uint64_t edge = byte_end_cycle(start, 4);
+  uint64_t edge_crossing = bench.crossing() + (edge - bench.cycle()) / 2;
+  for (int index = 0; index < 8; ++index)
+    bench.commands.schedule(edge_crossing - 50 + index, command::kL1a);
+  bench.wait_i2c(number);
+  size_t pending = bench.model.expected().size();
+  int64_t acknowledged = static_cast<int64_t>(bench.crossing());
+  bench.checker.allow_expired(acknowledged, acknowledged + 100);
+
+  uint64_t after = bench.crossing() + 5;
+  for (int index = 0; index < 4; ++index) bench.commands.schedule(after + 3 * index, command::kL1a);
+  bench.run_until(after + 100);
+  bench.finish();
+  std::printf("  %zu triggers pending at the acknowledge, %" PRIu64 " frames\n", pending,
+              bench.checker.tally().frames);
+  bench.check(pending >= 5, "expected at least 5 triggers pending at the LATENCY write, seen " +
+                                std::to_string(pending));
+  bench.check(bench.checker.tally().frames == 12,
+              "expected 12 frames, seen " + std::to_string(bench.checker.tally().frames));
+}
+
 // READ CAPTURE
 
 // COUNTER[9] steps in every crossing while it is read. Its high byte is sent some 240 crossings

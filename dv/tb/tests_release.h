@@ -16,6 +16,8 @@ void counter_saturation(Bench& bench);
 void wrap_points(Bench& bench);
 void calibration_queue(Bench& bench);
 void calibration_latency(Bench& bench);
+void calibration_window(Bench& bench);
+void latency_write_pending(Bench& bench);
 void read_capture(Bench& bench);
 
 }  // namespace tb
