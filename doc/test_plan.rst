@@ -428,6 +428,12 @@ values from the register header, the specification or the transaction-level mode
      - ``calibration_window``
    * - Triggers pending across a write that lowers ``LATENCY`` keep ``T`` and their data
      - ``latency_write_pending``
+   * - A link reset in the sync burst, in the resent frame or just after it is followed by the
+       resent frame, cut and resent again where needed
+     - ``link_reset_resent``
+   * - The BCID wraps after the ``ORBIT_LENGTH`` written last, raised or lowered above the current
+       BCID, and off-orbit BC0s are judged on that length
+     - ``orbit_length_write``
 
 Results
 -------

@@ -846,6 +846,8 @@ const std::vector<TestCase>& test_cases() {
       {"calibration_latency", 413, 1000000, false, calibration_latency},
       {"calibration_window", 414, 1000000, false, calibration_window},
       {"latency_write_pending", 415, 1000000, false, latency_write_pending},
+      {"link_reset_resent", 416, 1000000, false, link_reset_resent},
+      {"orbit_length_write", 417, 1000000, false, orbit_length_write},
       {"burst_absorbed_long", 308, 12000000, true, burst_absorbed_long},
       {"upsets_long", 212, 7000000, true, upsets_long},
   };

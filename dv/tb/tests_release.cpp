@@ -819,6 +819,78 @@ void latency_write_pending(Bench& bench) {
               "expected 12 frames, seen " + std::to_string(bench.checker.tally().frames));
 }
 
+// LINK RESET OF A RESENT FRAME
+
+// A first link reset cuts a frame, and a second one follows it by a swept number of crossings,
+// so that it falls late in the sync burst, in the resent header-only frame or just after it.
+void link_reset_resent(Bench& bench) {
+  begin(bench, {{FV_ROC_LATENCY, 64}, {FV_ROC_WINDOW, 0x0033}});
+  bench.front_end.set_occupancy(0.02);
+  bench.run(100);
+
+  for (int rate : {FV_ROC_LINK_RATE_1280, FV_ROC_LINK_RATE_320}) {
+    bench.drain();
+    bench.write(FV_ROC_LINK_RATE, static_cast<uint16_t>(rate));
+    int slot = rate == FV_ROC_LINK_RATE_1280 ? 1 : 4;  // cycles per word
+    int burst = 16 * slot / 2;                          // crossings
+    int resent = 6 * slot / 2;
+    for (int offset = burst - 2; offset <= burst + resent + 2; offset += slot == 1 ? 1 : 2) {
+      bench.commands.schedule(bench.crossing() + 2, command::kL1a);
+      for (int index = 0; index < 400 && !bench.link_busy(); ++index) bench.step();
+      bench.check(bench.link_busy(), "no frame on the link for the first link reset");
+      uint64_t cut = bench.crossing() + 2;
+      bench.commands.schedule(cut, command::kLinkReset);
+      bench.commands.schedule(cut + offset, command::kLinkReset);
+      bench.run_until(cut + offset + 150);
+    }
+  }
+  bench.finish();
+  std::printf("  %" PRIu64 " frames, %" PRIu64 " resent\n", bench.checker.tally().frames,
+              bench.checker.tally().resent_frames);
+  if (bench.checker.tally().resent_frames == 0) bench.error("expected resent frames, seen none");
+}
+
+// ORBIT_LENGTH WRITES
+
+// ORBIT_LENGTH goes from 200 to 3,000 and then down to 500, each time shortly after a BC0 so
+// that the BCID is below both lengths while the write lands. L1As come at the new wraps, and
+// one BC0 comes on the shortened orbit and one off it.
+void orbit_length_write(Bench& bench) {
+  begin(bench, {{FV_ROC_ORBIT_LENGTH, 200}}, 200);
+  bench.commands.stop_orbit();
+  bench.front_end.set_occupancy(0.005);
+  bench.run(20);
+
+  auto write_after_bc0 = [&](uint16_t length) {
+    uint64_t start = bench.cycle() + 1;
+    int number = bench.i2c.write(FV_ROC_ORBIT_LENGTH, {length});
+    uint64_t edge = byte_end_cycle(start, 4);
+    uint64_t bc0 = bench.crossing() + (edge - bench.cycle()) / 2 - 20;
+    bench.commands.schedule(bc0, command::kBc0);
+    bench.wait_i2c(number);
+    return bc0;
+  };
+
+  uint64_t bc0 = write_after_bc0(3000);
+  for (int offset : {300, 1500, 2999, 3000, 3001}) bench.commands.schedule(bc0 + offset, command::kL1a);
+  bench.run_until(bc0 + 3000 + 40);
+
+  bench.drain();
+  bc0 = write_after_bc0(500);
+  for (int offset : {499, 500, 501}) bench.commands.schedule(bc0 + offset, command::kL1a);
+  bench.commands.schedule(bc0 + 1000, command::kBc0);
+  bench.commands.schedule(bc0 + 1037, command::kBc0);
+  bench.commands.schedule(bc0 + 1040, command::kL1a);
+  bench.run_until(bc0 + 1100);
+  bench.finish();
+  uint16_t off_orbit = read_one(bench, FV_ROC_COUNTER(17));
+  std::printf("  %" PRIu64 " frames, COUNTER[17] %d (the model counts %d)\n",
+              bench.checker.tally().frames, off_orbit,
+              bench.model.read_register(FV_ROC_COUNTER(17)));
+  bench.check(bench.checker.tally().frames == 9,
+              "expected 9 frames, seen " + std::to_string(bench.checker.tally().frames));
+}
+
 // READ CAPTURE
 
 // COUNTER[9] steps in every crossing while it is read. Its high byte is sent some 240 crossings

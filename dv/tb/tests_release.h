@@ -18,6 +18,8 @@ void calibration_queue(Bench& bench);
 void calibration_latency(Bench& bench);
 void calibration_window(Bench& bench);
 void latency_write_pending(Bench& bench);
+void link_reset_resent(Bench& bench);
+void orbit_length_write(Bench& bench);
 void read_capture(Bench& bench);
 
 }  // namespace tb
