@@ -60,6 +60,12 @@ A crossing lasts two cycles. The cycle with ``i_bc_strobe`` high is phase 0. The
 strobe and checks it in every cycle. A strobe in an unexpected cycle, or a missing one, steps the
 strobe-error counter and the phase realigns to the strobe at once.
 
+Hits and the command word are sampled in every predicted phase-0 cycle, also when the strobe is
+missing from it. A strobe in a predicted phase-1 cycle is not sampled. It makes that crossing three
+cycles long, and the next phase 0 is the second cycle after it. A strobe that comes one cycle late
+is therefore counted twice, as missing and as unexpected, and the command word and hits presented
+with it are ignored.
+
 The crossing tag is a 10-bit count that is never realigned. It advances by one at the start of
 every crossing, and the first crossing whose strobe cycle comes after the last reset cycle has
 tag 1. Hits of a crossing are stamped with its tag. All
@@ -67,19 +73,26 @@ tag arithmetic is modulo 1,024, and ``age(x) = (tag_now - x) mod 1024``.
 
 The BCID is a 12-bit count for frame headers. It advances by one per crossing like the tag, so the
 first crossing after reset has BCID 1, and it wraps to 0 after ``ORBIT_LENGTH - 1``. After
-``ORBIT_LENGTH`` is lowered below the current BCID, the BCID wraps to 0 in the next crossing. A BC0 command makes the BCID of its own crossing 0. A BC0 arriving when the
-previous crossing's BCID was not ``ORBIT_LENGTH - 1`` is off orbit: the BCID is still set to 0, the
-off-orbit counter steps and the sticky status bit is set. The first BC0 after reset is never counted
-as off orbit. BC0 never touches the crossing tag, the ring or pending triggers.
+``ORBIT_LENGTH`` is lowered to the current BCID or below, the BCID wraps to 0 in the next crossing.
+A BC0 command makes the BCID of its own crossing 0. A BC0 arriving when the previous crossing's BCID
+was not ``ORBIT_LENGTH - 1`` is off orbit: the BCID is still set to 0, the off-orbit counter steps
+and the sticky status bit is set. The first BC0 after reset is never counted as off orbit. BC0 never
+touches the crossing tag, the ring or pending triggers.
+
+Every crossing is judged with the ``ORBIT_LENGTH`` in force in its second cycle. That value decides
+the wrap at its end, whether a BC0 in the next crossing is on orbit, and the header BCID of a
+trigger it accepts. A BC0 in the crossing after the one in which ``ORBIT_LENGTH`` was lowered to the
+BCID or below is therefore off orbit.
 
 Front end
 ---------
 
 In each strobe cycle the chip samples ``i_fe_hit`` and, for every pixel with its flag high, the
-three TDC values. A hit on a masked pixel is ignored. Each pixel holds one hit until the column
-readout takes it. A second hit arriving while the pixel still holds one, and the held hit is not
-being read in that cycle, is lost: the pixel's 8-bit lost-hit counter and the lost-hit counter
-step. The column readout serves every pixel of a column within 16 reads of that column.
+three TDC values. A hit on a masked pixel is ignored, but a hit that a pixel already holds when it
+is masked is still read out. Each pixel holds one hit until the column readout takes it. A second
+hit arriving while the pixel still holds one, and the held hit is not being read in that cycle, is
+lost: the pixel's 8-bit lost-hit counter and the lost-hit counter step. The column readout serves
+every pixel of a column within 16 reads of that column.
 
 Hits wait in the readout pipeline for at least ``D`` crossings before they are stored, where the
 readout delay ``D`` is 3. A hit of crossing ``x`` is on time if it is stored by the end of crossing
@@ -117,27 +130,35 @@ the self or calibration mode is ignored and steps the ignored-L1A counter. A CAL
 ``o_inject`` in every mode, but schedules an internal L1A only in the calibration mode. Up to four
 calibration triggers can be scheduled at once. The L1A of a further CAL is counted as ignored, and
 so is the second of two calibration L1As that fall due in one crossing (possible only after
-``CAL_DELAY`` was lowered). ``LATENCY`` and ``CAL_DELAY`` are read when the command is sampled. A
-source change applies to commands and hit counts sampled after the register write, and an internal
-L1A that falls due after the source has left the calibration mode is dropped and counted as
-ignored.
+``CAL_DELAY`` was lowered). The place of an internal L1A becomes free in the crossing after it falls
+due, so a CAL in the crossing in which one of four waiting L1As falls due finds no place.
+``LATENCY`` and ``CAL_DELAY`` are read when the command is sampled. ``o_inject`` takes
+``INJECT_ENABLE`` as it is in the cycle after the CAL is sampled and holds it through crossing
+``C``. A source change applies to commands sampled from the cycle in which the write takes effect.
+The hit count of crossing ``x`` is judged two cycles after its strobe cycle, with the
+``TRIGGER_SOURCE`` and ``SELF_THRESHOLD`` in force then, and with the ``PIXEL_MASK`` in force when
+its hits were sampled. An internal L1A that falls due after the source has left the calibration mode
+is dropped and counted as ignored.
 
-Every accepted trigger takes the current L1ID, after which the L1ID advances modulo 4,096. EC0
-makes the next trigger take L1ID 0. A trigger accepted in the crossing of an EC0 is numbered before
-the EC0 takes effect. The header BCID of a trigger is ``(BCID_now - age(T)) mod ORBIT_LENGTH``,
-where ``BCID_now`` is the BCID of the accepting crossing (after a BC0 of that crossing).
+Every accepted trigger takes the current L1ID, after which the L1ID advances modulo 4,096. EC0 makes
+the next trigger take L1ID 0. A trigger accepted in the crossing of an EC0 is numbered before the
+EC0 takes effect. The header BCID of a trigger is ``(BCID_now - age(T)) mod ORBIT_LENGTH``, where
+``BCID_now`` is the BCID of the accepting crossing (after a BC0 of that crossing). In the one
+crossing in which ``ORBIT_LENGTH`` has just been lowered to ``BCID_now`` or below, the header BCID
+is ``BCID_now - (age(T) mod ORBIT_LENGTH)`` instead, which can be ``ORBIT_LENGTH`` or more.
 
-The window of a trigger is crossings ``T - before`` to ``T + after``, with ``before`` and ``after``
-taken from ``WINDOW`` when the trigger is accepted. A later change of ``WINDOW`` or ``LATENCY``
-affects later triggers only. The frame of the trigger contains every stored hit whose crossing tag
-lies in the window, exactly once, or it carries a flag that says why not.
+The window of a trigger is crossings ``T - before`` to ``T + after``. The trigger takes ``before``
+and ``after`` from ``WINDOW``, and its ``L_search``, as they are in the sixth cycle after the strobe
+cycle of the accepting crossing. A later change of ``WINDOW`` or ``LATENCY`` affects later triggers
+only. The frame of the trigger contains every stored hit whose crossing tag lies in the window,
+exactly once, or it carries a flag that says why not.
 
 The late bound used by searches is ``L_search`` (register ``SEARCH_LATE_BOUND``), which never falls
 below the largest late bound in force during the last 1,024 crossings. A raised bound takes effect
 at once. After a lowering, searches keep the old largest value until 1,024 crossings after the
 write, and a further lowering in that time restarts the count. The window
 of a trigger closes at the start of crossing ``T + after + D + L_search + 1``, with ``L_search``
-captured at acceptance. With ``LATENCY >= after + D + L_search + 2`` the window is already closed
+taken with ``WINDOW``. With ``LATENCY >= after + D + L_search + 2`` the window is already closed
 when an L1A arrives.
 
 Up to 32 triggers can be pending. A trigger is pending from acceptance until the last word of its
@@ -203,7 +224,11 @@ Link
 
 The link carries one 16-bit word per word slot. ``o_link_valid`` is high in one cycle of every 1, 2
 or 4 cycles for 1,280, 640 or 320 Mb/s (``LINK_RATE``), and ``o_link_word`` changes only in those
-cycles. A rate change takes effect between frames.
+cycles. A rate change takes effect between frames. Outside a frame, also during a sync burst or an
+idle run, the first word that appears after the cycle in which the write takes effect still follows
+the word before it at the old rate, and the words after it follow at the new rate. A frame is sent
+at the rate in force in the cycle before its first word appears, up to and including the gap after
+its CRC word.
 
 Between frames the link sends idle words. The 256th idle slot after a sync word carries a sync word
 instead, so there are never more than 255 idle words in a row. After reset and after every link
@@ -290,13 +315,22 @@ device address with write, register address high and low byte, repeated START, d
 read, then data high and low bytes, again advancing by one register per pair. The master
 acknowledges each byte and not the last one. The value of a register is captured when its high byte
 is sent, so the two bytes belong together. A wrong device address is not acknowledged. A START or
-STOP in the middle of a byte ends the transfer. SCL may run at up to 1 MHz.
+STOP in the middle of a byte ends the transfer. The register address wraps from ``0xFFFF`` to
+``0x0000``, in writes and reads alike. SCL may run at up to 1 MHz.
+
+After reset the target ignores the bus until it sees a START. Both lines are taken as high when
+reset ends, so an SDA held low under a high SCL at that moment is seen as a START.
 
 Every configuration register is triplicated and refreshed in every cycle. The field bits of a write
 are taken first, and a value outside the field's range then stores the nearest limit (so 600
-written to ``LATENCY`` keeps bits 8:0, 88, and stores 88). A write takes effect within 16 cycles of
-the SCL falling edge that ends its low data byte. Bits outside the fields read 0. Addresses not listed read 0 and
-ignore writes.
+written to ``LATENCY`` keeps bits 8:0, 88, and stores 88). Bits outside the fields read 0. Writes to
+the read-only registers are ignored and CLEAR reads 0. Addresses not listed read 0 and ignore
+writes.
+
+When ``i_scl`` is first sampled low at the end of cycle ``n`` after the last bit of a low data byte,
+the write of that pair takes effect in cycle ``n + 8``. From that cycle the register reads back the
+new value, and a command or hit sampled in that cycle already sees it. CLEAR acts at the end of
+that cycle, so what it clears reads 0 from the next cycle.
 
 ================  ===================  ==================================================  ========
 Address           Name                 Fields                                              Reset
@@ -316,7 +350,7 @@ Address           Name                 Fields                                   
 ``0x000B``        STATUS               read only, see below                                0
 ``0x000C``        SEARCH_LATE_BOUND    read only, 3:0                                      8
 ``0x0010``-1F     PIXEL_MASK[c]        bit ``r`` masks pixel (``c``, ``r``)                0
-``0x0020``-2F     INJECT_ENABLE[c]     bit ``r`` enables injection of pixel (``c``, ``r``)  0
+``0x0020``-2F     INJECT_ENABLE[c]     bit ``r`` enables injection, pixel (``c``, ``r``)   0
 ``0x0040``-5D     COUNTER[k]           read only, 16-bit saturating counter ``k``          0
 ``0x0100``-1FF    LOST_COUNT[p]        read only, 7:0, lost hits of pixel ``p``            0
 ================  ===================  ==================================================  ========
@@ -327,55 +361,102 @@ command error, bit 3 an uncorrectable error in any stored word, bit 4 a triplica
 
 Counters, numbered as in ``COUNTER[k]``:
 
-==  ==========================  ==  ==========================
-k   Counter                     k   Counter
-==  ==========================  ==  ==========================
-0   hit corrected               15  mismatch, builder
-1   hit uncorrectable           16  mismatch, configuration
-2   index corrected             17  BC0 off orbit
-3   index uncorrectable         18  strobe error
-4   event word corrected        19  dropped hits
-5   event word uncorrectable    20  late hits
-6   trigger entry corrected     21  lost second hits
-7   trigger entry uncorrectable 22  ignored L1As
-8   command corrected           23  triggers put in overflow records
-9   command error               24  expired triggers
-10  command reserved            25  slot mismatches
-11  mismatch, timing            26  accepted triggers
-12  mismatch, collector         27  frames sent
-13  mismatch, ring              28  EC0 overflows
-14  mismatch, matcher           29  link resets
-==  ==========================  ==  ==========================
+==  ============================  ==  ============================
+k   Counter                       k   Counter
+==  ============================  ==  ============================
+0   hit corrected                 15  mismatch, builder
+1   hit uncorrectable             16  mismatch, configuration
+2   index corrected               17  BC0 off orbit
+3   index uncorrectable           18  strobe error
+4   event word corrected          19  dropped hits
+5   event word uncorrectable      20  late hits
+6   trigger entry corrected       21  lost second hits
+7   trigger entry uncorrectable   22  ignored L1As
+8   command corrected             23  triggers put in overflow records
+9   command error                 24  expired triggers
+10  command reserved              25  slot mismatches
+11  mismatch, timing              26  accepted triggers
+12  mismatch, collector           27  frames sent
+13  mismatch, ring                28  EC0 overflows
+14  mismatch, matcher             29  link resets
+==  ============================  ==  ============================
+
+A ``LOST_COUNT`` register stops at 255. COUNTER[27] counts every frame whose CRC word was sent,
+resent frames and the header-only frames of overflow records included. A frame cut by a link reset
+is not counted.
+
+A counter and its STATUS bit show an event in a fixed cycle after it:
+
+===================================================  ===========================================
+Event                                                First cycle that shows it
+===================================================  ===========================================
+strobe error                                         the cycle in error + 3
+command corrected, in error or reserved              strobe cycle of the command + 4
+off-orbit BC0, ignored L1A                           strobe cycle of the crossing + 4
+accepted trigger, trigger put in an overflow record  strobe cycle of the accepting crossing + 9
+EC0 overflow, link reset                             strobe cycle of the command + 9
+frame sent                                           the cycle in which its CRC word appears + 2
+lost second hit, ``LOST_COUNT``                      strobe cycle of the hit + 1
+lost second hit, COUNTER[21]                         strobe cycle of the hit + 5
+===================================================  ===========================================
+
+The lost-hit and late-hit counters add at most 15 in a cycle, and losses beyond that wait for the
+following cycles, also across a CLEAR. STATUS bit 8 is ``o_busy`` of the cycle in which the register
+is captured for the read.
 
 Requests that meet
 ------------------
 
-=========================================  =================================================
-Case                                       Outcome
-=========================================  =================================================
-ring write and search read on one bank     the write goes first, the read is retried in the
-                                           next cycle; not visible at the ports
-retirement and searches on the index       one index read per crossing; retirement is served
-                                           at least once every four crossings; not visible
-L1A while 32 triggers are pending          overflow record, header-only frames in order
-EC0 and a trigger in one crossing          the trigger is numbered first
-EC0 while an overflow record waits         the record counts on from L1ID 0; a second EC0
-                                           steps the EC0-overflow counter and flags the frames
-link reset in mid-frame                    frame cut, sync burst, trigger resent flagged
-link reset at a frame boundary             sync burst, the next frame follows it
-link reset during a sync burst             the burst restarts
-BC0 off orbit                              BCID set to 0, counted, sticky status; pending
-                                           triggers keep their header BCID
-``LATENCY`` change, triggers pending       pending triggers keep ``T``; later triggers may
-                                           find their data retired and are expired
-``WINDOW`` change, triggers pending        applies to triggers accepted after the write
-``LATE_BOUND`` change                      the on-time check uses the new value at once;
-                                           searches use ``L_search``
-``LINK_RATE`` change                       takes effect between frames
-``TRIGGER_SOURCE`` change                  applies to commands sampled after the write
-CAL while a calibration trigger waits      each CAL schedules its own internal L1A
-counter step and counter clear together    the clear wins, the step is lost
-=========================================  =================================================
+============================================  ======================================================
+Case                                          Outcome
+============================================  ======================================================
+ring write and search read on one bank        the write goes first, the read is retried in the
+                                              next cycle; not visible at the ports
+retirement and searches on the index          one index read per crossing; retirement is served
+                                              at least once every four crossings; not visible
+L1A while 32 triggers are pending             overflow record, header-only frames in order
+EC0 and a trigger in one crossing             the trigger is numbered first
+EC0 while an overflow record waits            the record counts on from L1ID 0; a second EC0
+                                              steps the EC0-overflow counter and flags the frames
+link reset in mid-frame                       frame cut, sync burst, trigger resent flagged
+link reset at a frame boundary                sync burst, the next frame follows it
+link reset during a sync burst                the burst restarts
+BC0 off orbit                                 BCID set to 0, counted, sticky status; pending
+                                              triggers keep their header BCID
+strobe one cycle early or late                counted; the command word and hits presented with
+                                              the strobe are ignored
+register write and a command or hit           a command or hit sampled in the cycle in which the
+                                              write takes effect sees the new value
+``LATENCY`` change, triggers pending          pending triggers keep ``T``; later triggers may
+                                              find their data retired and are expired
+``WINDOW`` change, triggers pending           applies to triggers whose accepting strobe cycle is
+                                              at most six cycles before the write takes effect,
+                                              and to every later one
+``LATE_BOUND`` change                         the on-time check uses the new value at once;
+                                              searches use ``L_search``
+``LINK_RATE`` change                          takes effect between frames; outside a frame, from
+                                              the gap after the next word
+``TRIGGER_SOURCE`` change                     applies to commands sampled from the cycle in which
+                                              the write takes effect, and to hit counts judged
+                                              from then
+``ORBIT_LENGTH`` change                       each crossing uses the value in force in its second
+                                              cycle
+BC0 after ``ORBIT_LENGTH`` is lowered         off orbit in the crossing after the write if the new
+                                              length is at or below the BCID of the crossing in
+                                              which the write takes effect
+trigger accepted as ``ORBIT_LENGTH`` changes  uses the new length; if that is at or below
+                                              ``BCID_now``, the header BCID is
+                                              ``BCID_now - (age(T) mod ORBIT_LENGTH)``
+``PIXEL_MASK`` write, pixel holding a hit     the held hit is still read out
+``INJECT_ENABLE`` write and a CAL             ``o_inject`` takes the value in force in the cycle
+                                              after the CAL is sampled
+CAL while a calibration trigger waits         each CAL schedules its own internal L1A
+CAL with four calibration L1As waiting        no place, also when one of them falls due in the
+                                              same crossing; its L1A is counted as ignored
+counter step and CLEAR together               the clear wins: an event that would first show in
+                                              the cycle after the write takes effect is lost
+reset ends with SDA low under a high SCL      seen as a START
+============================================  ======================================================
 
 Numbers for verification
 ------------------------
