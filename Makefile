@@ -191,6 +191,17 @@ include dv/formal/formal.mk
 mutants:
 	dv/mutants/run.sh all
 
+# GATE-LEVEL SMOKE TEST
+# The synthesized netlist runs the top-level test smoke in the C++ harness, outside make test.
+include tools/gate_smoke.mk
+include dv/gate/smoke.mk
+
+.PHONY: gate-smoke
+gate-smoke: tools-present
+	@$(MAKE) $(GATE_SMOKE_RESULT)
+	@cat $(GATE_SMOKE_RESULT)
+	@grep -q '^PASS' $(GATE_SMOKE_RESULT)
+
 clean:
 	rm -rf $(BUILD)
 
