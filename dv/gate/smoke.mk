@@ -1,11 +1,12 @@
-# The netlist takes the harness options of the RTL build, without assertions, which the netlist
-# does not carry. The SRAM macros run on the kit's functional models.
 GATE_NETLIST ?= $(BUILD)/synth/$(TOP).v
 GATE_SMOKE_DIR ?= $(BUILD)/gate/smoke
 GATE_SMOKE_TIMEOUT ?= 900
 GATE_SMOKE_BINARY := $(GATE_SMOKE_DIR)/Vfv_roc_top
 GATE_SMOKE_RESULT := $(GATE_SMOKE_DIR)/smoke.result
 
+# OPTIONS
+# These are the options of the RTL build without assertions, which the netlist does not carry.
+# FUNCTIONAL selects the untimed SRAM macro models of the kit.
 GATE_VFLAGS := --cc --exe --build --no-timing --vpi --top-module fv_roc_top \
   -DFUNCTIONAL --timescale 1ns/10ps --x-assign unique --x-initial unique --threads 1 \
   -o Vfv_roc_top --build-jobs $(TOP_JOBS) \
@@ -14,7 +15,7 @@ GATE_VFLAGS := --cc --exe --build --no-timing --vpi --top-module fv_roc_top \
 
 # NETLIST
 # A missing netlist, or one older than the RTL or the constraints, is synthesized again.
-$(BUILD)/synth/$(TOP).v: $(wildcard rtl/*.f rtl/*.sv rtl/*/*.sv) $(SDC)
+$(BUILD)/synth/$(TOP).v: $(SYNTH_LIST) $(filter %.sv,$(shell cat $(SYNTH_LIST))) $(SDC)
 	$(MAKE) synth
 
 # BUILD AND RUN
