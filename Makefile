@@ -192,7 +192,7 @@ include dv/formal/formal.mk
 # known, first with the I2C bus idle and then while every register is read back. Synthesis runs
 # again first when a source is newer than the netlist. A run passes only with exit status 0 and
 # the testbench's own pass line.
-include tools/gate_reset.mk
+include tools/gate.mk
 GATE_RESET := $(BUILD)/gate/reset
 GATE_RESET_RESULTS := $(addprefix $(GATE_RESET)/,netlist.result rtl.result \
   netlist_read.result rtl_read.result)
@@ -242,13 +242,8 @@ $(GATE_RESET)/rtl_read.result: FORCE
 	@mkdir -p $(@D)
 	@$(call gate_reset_run,RTL with reads,$(call GATE_RTL_RUN,$(GATE_READ)),rtl_read)
 
-# MUTANTS
-mutants:
-	dv/mutants/run.sh all
-
 # GATE-LEVEL SMOKE TEST
 # The synthesized netlist runs the top-level test smoke in the C++ harness, outside make test.
-include tools/gate_smoke.mk
 include dv/gate/smoke.mk
 
 .PHONY: gate-smoke
@@ -256,6 +251,13 @@ gate-smoke: tools-present
 	@$(MAKE) $(GATE_SMOKE_RESULT)
 	@cat $(GATE_SMOKE_RESULT)
 	@grep -q '^PASS' $(GATE_SMOKE_RESULT)
+
+.PHONY: gate
+gate: gate-smoke gate-reset
+
+# MUTANTS
+mutants:
+	dv/mutants/run.sh all
 
 clean:
 	rm -rf $(BUILD)
