@@ -20,7 +20,7 @@ $(BUILD)/synth/$(TOP).v: $(SYNTH_LIST) $(filter %.sv,$(shell cat $(SYNTH_LIST)))
 
 # BUILD AND RUN
 $(GATE_SMOKE_BINARY): $(GATE_NETLIST) $(TOP_CPP) $(wildcard dv/tb/*.h dv/model/*.h) \
-    dv/gate/smoke.mk tools/gate_smoke.mk
+    dv/gate/smoke.mk tools/gate.mk
 	@mkdir -p $(@D)
 	@rm -f $@
 	@started=$$(date +%s); \
