@@ -250,11 +250,17 @@ module fv_ring_manager
   assign o_retire_tag = request_r.tag;
 
   // RETIRE RESPONSE
+  // Outside its done pulse the index response shows decoded RAM words, unwritten ones among them.
+  // The fields are loaded only with a done, and the pointer and error only from a written entry,
+  // so that the copies hold no RAM contents that reset did not define.
+  logic response_written;
+
+  assign response_written = retire_done && !i_retire_response.unwritten;
   assign response_nxt.valid = retire_done;
-  assign response_nxt.error = i_retire_response.error;
-  assign response_nxt.unwritten = i_retire_response.unwritten;
-  assign response_nxt.pointer = i_retire_response.pointer;
-  assign response_nxt.tag = request_r.tag;
+  assign response_nxt.error = response_written && i_retire_response.error;
+  assign response_nxt.unwritten = retire_done && i_retire_response.unwritten;
+  assign response_nxt.pointer = response_written ? i_retire_response.pointer : '0;
+  assign response_nxt.tag = retire_done ? request_r.tag : '0;
 
   // RETIRE MOVE
   // The pointer is compared as a distance behind the write pointer. A pointer at the retire
