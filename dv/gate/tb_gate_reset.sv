@@ -186,6 +186,14 @@ module tb_gate_reset;
   // the chip samples.
   always @(posedge clk) cycle <= cycle + 1;
 
+  // The disable terms of the design's assertions are unknown until the internal reset starts.
+  initial begin
+    $assertoff(0, dut);
+    wait (cycle == RESET_START);
+    @(negedge clk);
+    $asserton(0, dut);
+  end
+
   always @(negedge clk) begin
     for (int index = 0; index < OUTPUTS; index++) begin
       if (output_unknown(index)) begin
