@@ -168,9 +168,12 @@ module fv_crossing_index (
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       (sram_enable && !sram_write) |-> !i_timebase.phase0);
 
+  // The phase runs on through reset, and the disable term reads the reset after the edge, which
+  // has already risen for an attempt from the last reset cycle. The antecedent therefore takes
+  // the sampled reset too, which is high exactly when the run flag is.
   a_write_in_phase0 :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_timebase.phase0 |-> (sram_enable && sram_write));
+      (i_rst_n && i_timebase.phase0) |-> (sram_enable && sram_write));
 
   a_one_read_per_slot :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !(grant_retire && grant_lookup));

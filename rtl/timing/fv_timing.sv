@@ -367,8 +367,11 @@ module fv_timing
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     o_timebase.phase0 |=> !o_timebase.phase0);
 
+  // A phase 0 in the last reset cycle is not decoded. The disable term reads the reset after the
+  // edge, which has risen by then, so the antecedent takes the sampled reset.
   a_decode_follows_phase0 :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_timebase.phase0 |=> decode);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (i_rst_n && o_timebase.phase0) |=> decode);
 
   a_tag_holds :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $past(

@@ -15,6 +15,7 @@ module tb_collector;
   localparam int RETIRE = 0;
   localparam int LOOKUP = 1;
   localparam int SEED = 5381;
+  localparam int RESET_EXIT_TAGS = 4;  // crossings read back after the reset exit
 
   typedef enum int {
     PENDING,
@@ -189,6 +190,17 @@ module tb_collector;
   int sram_upset_permille = 0;
   int tmr_upset_permille = 0;
   longint bound_change_cycle = -1;
+
+  // The chip's reset comes from a synchronizer and changes at the rising edge. While edge_reset
+  // is set, the reset is applied there instead of just after the edge.
+  bit edge_reset = 1'b0;
+
+  always @(posedge clk) begin
+    if (edge_reset) begin
+      rst_n <= !stim_reset;
+      rst_tmr_n <= {TMR_COPIES{!stim_reset}};
+    end
+  end
 
   // TIME BASE, RING STAND-IN AND REQUESTERS
   bit phase0 = 1'b0;
@@ -1101,6 +1113,54 @@ module tb_collector;
     end
   endtask
 
+  // Waits for the requester to be free, then asks for one tag.
+  task automatic request_index(input int owner, input int tag);
+    for (int wait_cycles = 0; request_valid[owner] && wait_cycles < 100; wait_cycles++) begin
+      run_cycles(1);
+    end
+    check(!request_valid[owner], $sformatf("requester %0d free for tag %0d", owner, tag));
+    request_valid[owner] = 1'b1;
+    request_tag[owner]   = tag;
+    request_start[owner] = cycle;
+  endtask
+
+  // The last reset cycle is a phase-0 cycle or a phase-1 cycle, with the reset changing at the
+  // edge. The entries of the first crossings hold a stale word from before the reset, so a
+  // crossing that the index failed to write reads back wrong.
+  task automatic scenario_reset_exit();
+    scenario = "reset exit in either phase";
+    hit_count_permille_off();
+    request_mode = '{0, 0};
+    edge_reset   = 1'b1;
+    for (int last_phase0 = 0; last_phase0 < 2; last_phase0++) begin
+      int served_before;
+      start_epoch();
+      stim_reset = 1'b1;
+      run_cycles(6);
+      for (int tag = 0; tag <= RESET_EXIT_TAGS; tag++) begin
+        u_collector.u_index.u_index.u_model.memory[tag] = '1;
+      end
+      if (phase0 != last_phase0[0]) run_cycles(1);
+      stim_reset = 1'b0;
+      run_cycles(1);
+      check(rst_n && phase0 == !last_phase0[0], "first cycle out of reset");
+      while (crossings_now < RESET_EXIT_TAGS) run_cycles(1);
+      served_before = retire_served + lookup_served;
+      // crossings 1 to 4 were indexed after reset, crossing 0 was not
+      for (int tag = 0; tag <= RESET_EXIT_TAGS; tag++) begin
+        request_index(tag % 2 == 0 ? RETIRE : LOOKUP, tag);
+      end
+      run_cycles(20);
+      check(retire_served + lookup_served - served_before == RESET_EXIT_TAGS + 1, $sformatf(
+            "%0d of %0d reads of the first crossings served",
+            retire_served + lookup_served - served_before,
+            RESET_EXIT_TAGS + 1
+            ));
+      end_epoch();
+    end
+    edge_reset = 1'b0;
+  endtask
+
   // MAIN
   initial begin
     void'($urandom(SEED));
@@ -1135,6 +1195,7 @@ module tb_collector;
     scenario_slot();
     scenario_upsets();
     scenario_reset_in_traffic();
+    scenario_reset_exit();
 
     $display("seen: %0d reports outside a check, %0d passed-over crossings, %0d bus hits late,",
              seen_pending_reports, seen_passed_over, seen_bus_late);

@@ -566,6 +566,51 @@ module tb_timing;
     check(timebase.tag == TAG_W'(first_phase0), "tag of the first cycle after reset");
   endtask
 
+  // RESET FROM THE EDGE
+  // The chip's reset comes from a synchronizer, so it changes at the rising edge and not between
+  // edges as in the other tests. These registers stand in for its two stages while edge_reset is
+  // set, with release_tmr_n one stage ahead of rst_tmr_n.
+  bit   edge_reset = 0;
+  logic reset_pin = 1'b1;
+
+  always @(posedge clk) begin
+    if (edge_reset) begin
+      release_tmr_n <= {TMR_COPIES{reset_pin}};
+      rst_tmr_n <= release_tmr_n;
+      rst_n <= release_tmr_n[0];
+    end
+  end
+
+  // Releases the pin so that the last reset cycle is a strobe cycle or not. The specification
+  // makes the first strobe cycle after it crossing 1, with tag 1 and BCID 1.
+  task automatic release_at_edge(input bit last_phase0, output longint first_crossing);
+    longint last_reset;
+    edge_reset = 1;
+    reset_pin  = 1'b0;
+    ticks(6);
+    // the pin sampled high at the end of this cycle ends reset one cycle later
+    while ((((cycle + 1) % 2) == longint'(strobe_parity)) != last_phase0) tick();
+    last_reset = cycle + 1;
+    first_crossing = last_phase0 ? last_reset + 2 : last_reset + 1;
+    reset_pin = 1'b1;
+    tick();
+    // the command of a strobe in the last reset cycle is ignored
+    if (last_phase0) command = CODEWORD[L1A];
+    command_plan.push_front(CODEWORD[L1A]);
+    while (cycle < first_crossing) tick();
+    check(rst_n === 1'b1 && timebase.phase0 === 1'b1, $sformatf(
+          "cycle %0d after the last reset cycle %0d is a strobe cycle out of reset",
+          first_crossing,
+          last_reset
+          ));
+    check(timebase.tag == TAG_W'(1) && timebase.crossings == CROSSINGS_W'(1), $sformatf(
+          "first crossing after reset has tag %0d and crossings %0d, expected 1 and 1",
+          timebase.tag,
+          timebase.crossings
+          ));
+    edge_reset = 0;
+  endtask
+
   // UPSETS
   int upset_choice;
 
@@ -618,6 +663,33 @@ module tb_timing;
           last_trigger.l1id,
           last_trigger.bcid
           ));
+    end
+  endtask
+
+  task automatic test_reset_exit_at_edge();
+    longint first_crossing;
+    $display("reset released at the rising edge, the last reset cycle in either phase");
+    cfg.latency = 9'd16;
+    for (int last_phase0 = 0; last_phase0 < 2; last_phase0++) begin
+      clear_directed();
+      release_at_edge(last_phase0[0], first_crossing);
+      drain();
+      check(directed_triggers == 1, $sformatf(
+            "one trigger, from crossing 1 only, got %0d (last reset cycle phase %0d)",
+            directed_triggers,
+            !last_phase0
+            ));
+      check(
+          last_trigger.tag == TAG_W'(1 - 16) && last_trigger.l1id == 0 &&
+                last_trigger.bcid == BCID_W'(3564 + 1 - 16),
+          $sformatf(
+          "trigger of crossing 1: T %0d l1id %0d bcid %0d",
+          last_trigger.tag,
+          last_trigger.l1id,
+          last_trigger.bcid
+          ));
+      check(directed_steps[COUNT_STROBE_ERROR] == 0 && directed_steps[COUNT_COMMAND_ERROR] == 0,
+            "no strobe or command error at the reset exit");
     end
   endtask
 
@@ -992,6 +1064,7 @@ module tb_timing;
     checking = 1;
 
     test_reset_and_first_command();
+    test_reset_exit_at_edge();
     test_decode_sweep();
     test_orbit();
     test_l1id_ec0();
