@@ -48,6 +48,9 @@ after ``i_rst_n`` is sampled low and ends two cycles after it is sampled high. W
 * ``o_link_valid`` is low and ``o_link_word`` holds the idle word,
 * ``o_inject`` and ``o_busy`` are low.
 
+After power-up the outputs are defined from the first edge of the internal reset on, whatever
+values the registers and RAMs start with.
+
 Reset returns every register to its default, clears every counter, empties every FIFO and drops
 every pending trigger. Hits and triggers from before the reset never appear after it. The link
 starts with a sync burst when reset ends. The RAM contents are not cleared, but nothing written
