@@ -5,7 +5,7 @@ module tb_ring;
 
   localparam int D = READOUT_DELAY;
   localparam int SERVE_LIMIT = 4;  // crossings a retire request may wait for the slot
-  localparam int TESTS = 11;
+  localparam int TESTS = 12;
   localparam int YOUNGER_SPAN = 16;  // crossings read from the hold of a younger trigger on
 
   // Mirror of the drop table's triplicated word, for upset injection
@@ -108,6 +108,7 @@ module tb_ring;
   int read_rate;
   int serve_rate;  // percent of phase-1 slots that serve a waiting retire request
   int error_rate;  // percent of retire responses made uncorrectable
+  bit unknown_response;  // the index response shows X wherever the RAM word is undefined
   int upset_rate;  // per mille of cycles with one flipped register copy
   bit table_upsets;  // flips go to the drop table only, live ranges first
 
@@ -554,7 +555,7 @@ module tb_ring;
 
   task automatic drive_retire();
     retire_done = 1'b0;
-    retire_response = index_response_t'($urandom);
+    retire_response = unknown_response ? 'x : index_response_t'($urandom);
     if (!rst_n || !retire_request || phase0) return;
     if ((serve_wait + 1 < SERVE_LIMIT) && ($urandom_range(99) >= serve_rate)) begin
       serve_wait++;
@@ -567,6 +568,11 @@ module tb_ring;
     retire_response.error = $urandom_range(99) < error_rate;
     if (!retire_response.unwritten && !retire_response.error) begin
       retire_response.pointer = index_pointer[retire_tag];
+    end
+    // a written entry holds known bits even when they do not decode
+    if (unknown_response && retire_response.unwritten) retire_response.error = 1'bx;
+    if (unknown_response && !retire_response.unwritten && retire_response.error) begin
+      retire_response.pointer = RING_PTR_W'($urandom);
     end
     if (retire_response.unwritten) unwritten_responses++;
     if (retire_response.error) error_responses++;
@@ -752,6 +758,7 @@ module tb_ring;
     error_rate = 0;
     upset_rate = 0;
     table_upsets = 1'b0;
+    unknown_response = 1'b0;
     younger_holds.delete();
     hold_valid_next = 1'b0;
     hold_tag_next = '0;
@@ -1059,6 +1066,21 @@ module tb_ring;
              "retirement went on past uncorrectable responses");
   endtask
 
+  // After reset from X the index shows unwritten RAM words, so the response is unknown outside
+  // done pulses, and its pointer and error flag are unknown in answers for unwritten entries.
+  // The mismatch step and the pointers must stay known.
+  task automatic test_unknown_response();
+    begin_test("unknown_response", 77);
+    apply_reset(2);
+    write_rate = 60;
+    error_rate = 20;
+    unknown_response = 1'b1;
+    run_crossings(2000);
+    end_test("unknown_response",
+             (unwritten_responses > 0) && (error_responses > 100) && (moves > 100),
+             "retirement went on with unknown response fields");
+  endtask
+
   task automatic test_reset_traffic();
     bit ok;
 
@@ -1179,6 +1201,7 @@ module tb_ring;
     test_hold();
     test_ring_full();
     test_uncorrectable();
+    test_unknown_response();
     test_reset_traffic();
     test_upsets();
     test_quiet_ring();
