@@ -193,7 +193,9 @@ module fv_timing
   assign o_timebase.crossings = count_r.crossings;
 
   // CALIBRATION SLOTS
+  logic [   CAL_SLOTS-1:0] slot_valid;
   logic [   CAL_SLOTS-1:0] slot_due;
+  logic [   CAL_SLOTS-1:0] slot_first;
   logic [   CAL_SLOTS-1:0] slot_free;
   logic [   CAL_SLOTS-1:0] slot_pick;
   logic [COUNT_STEP_W-1:0] due_count;
@@ -201,10 +203,14 @@ module fv_timing
   logic                    cal_schedule;
   logic                    cal_refused;
   logic [       TAG_W-1:0] cal_crossing;
+  logic [   LATENCY_W-1:0] cal_latency;
 
+  // Of two L1As due in one crossing, the one of the earlier CAL is taken and the other ignored.
   for (genvar k = 0; k < CAL_SLOTS; k++) begin : g_due
-    assign slot_due[k]  = decode && slot_r[k].valid && (slot_r[k].due == count_r.tag);
-    assign slot_free[k] = !slot_r[k].valid;
+    assign slot_valid[k] = slot_r[k].valid;
+    assign slot_due[k]   = decode && slot_r[k].valid && (slot_r[k].due == count_r.tag);
+    assign slot_free[k]  = !slot_r[k].valid;
+    assign slot_first[k] = slot_due[k] && !(|(slot_due & slot_r[k].ahead));
   end
 
   assign slot_pick = slot_free & (~slot_free + 1'b1);
@@ -220,15 +226,28 @@ module fv_timing
     end
   end
 
+  // LATENCY of the CAL
+  always_comb begin
+    cal_latency = '0;
+    for (int k = 0; k < CAL_SLOTS; k++) begin
+      cal_latency = cal_latency | (slot_first[k] ? slot_r[k].latency : '0);
+    end
+  end
+
+  // A slot leaving clears its bit in the others, so a CAL that takes its place later counts as
+  // the later one.
   for (genvar k = 0; k < CAL_SLOTS; k++) begin : g_slot_next
     always_comb begin
       slot_nxt[k] = slot_r[k];
+      slot_nxt[k].ahead = slot_r[k].ahead & ~slot_due;
       if (slot_due[k]) begin
         slot_nxt[k].valid = 1'b0;
       end
       if (cal_schedule && slot_pick[k]) begin
         slot_nxt[k].valid = 1'b1;
-        slot_nxt[k].due   = cal_crossing;
+        slot_nxt[k].due = cal_crossing;
+        slot_nxt[k].latency = sample_r.latency;
+        slot_nxt[k].ahead = slot_valid & ~slot_due;
       end
     end
   end
@@ -293,6 +312,11 @@ module fv_timing
   assign pulse.ec0 = is_ec0;
   assign pulse.link_reset = is_link_reset;
 
+  // A calibration trigger keeps the LATENCY of its CAL.
+  logic [LATENCY_W-1:0] trigger_latency;
+
+  assign trigger_latency = take_cal ? cal_latency : sample_r.latency;
+
   always_comb begin
     candidate.l1id = command_r.l1id;
     candidate.bcid_now = bcid_now;
@@ -303,8 +327,8 @@ module fv_timing
       candidate.remainder = count_r.tag - self_tag_r;
     end else begin
       candidate.trigger_type = take_cal ? TRIGGER_CALIBRATION : TRIGGER_EXTERNAL;
-      candidate.tag = count_r.tag - TAG_W'(sample_r.latency);
-      candidate.remainder = TAG_W'(sample_r.latency);
+      candidate.tag = count_r.tag - TAG_W'(trigger_latency);
+      candidate.remainder = TAG_W'(trigger_latency);
     end
   end
 

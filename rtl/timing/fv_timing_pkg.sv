@@ -26,8 +26,10 @@ package fv_timing_pkg;
   } command_state_t;
 
   typedef struct packed {
-    logic             valid;
-    logic [TAG_W-1:0] due;    // crossing of the internal L1A
+    logic                 valid;
+    logic [TAG_W-1:0]     due;      // crossing of the internal L1A
+    logic [LATENCY_W-1:0] latency;  // LATENCY sampled with the CAL
+    logic [CAL_SLOTS-1:0] ahead;    // waiting slots whose CAL came earlier
   } cal_slot_t;
 
   // Command word and the settings it is decoded with, captured in phase 0

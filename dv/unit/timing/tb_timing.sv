@@ -4,6 +4,7 @@ module tb_timing;
 
   localparam int TRIGGER_DELAY = 5;  // cycles from the decode cycle to o_trigger_valid
   localparam int CAL_CAPACITY = 4;
+  localparam int SLOT_BITS = $bits(fv_timing_pkg::cal_slot_t);
   localparam int SEED = 20240611;
   localparam logic [COMMAND_W-1:0] IDLE_WORD = 8'hA9;
   localparam logic [TMR_COPIES-1:0] ALL_COPIES = '1;
@@ -45,6 +46,11 @@ module tb_timing;
     int l1id;
     int bcid;
   } expected_trigger_t;
+
+  typedef struct {
+    int due;
+    int latency;  // LATENCY sampled with the CAL
+  } model_cal_t;
 
   // DUT
   logic                           clk = 1'b0;
@@ -119,7 +125,7 @@ module tb_timing;
   bit model_inject_armed;
   bit model_self_pending;
   int model_self_tag;
-  int model_cal_due[$];
+  model_cal_t model_cal[$];  // in the order of the CALs
   logic [PIXELS-1:0] model_inject;
   int model_steps[COUNTERS];
   bit upset_now = 0;
@@ -170,7 +176,7 @@ module tb_timing;
     model_inject_armed = 0;
     model_self_pending = 0;
     model_self_tag = 0;
-    model_cal_due.delete();
+    model_cal.delete();
     model_inject = '0;
     foreach (model_steps[k]) model_steps[k] = 0;
     // the pipeline is emptied
@@ -188,11 +194,12 @@ module tb_timing;
     bit l1a, bc0, ec0_now, cal, link;
     int bcid_now;
     int due;
+    int cal_latency;
     bit refused;
     bit take_external, take_self, take_cal;
     int ignored;
     bit self_hit, self_held;
-    int kept_due[$];
+    model_cal_t kept_cal[$];
 
     foreach (step[k]) step[k] = 0;
     if (!rst_n) begin
@@ -232,23 +239,28 @@ module tb_timing;
       step[COUNT_BC0_OFF_ORBIT] = 1;
     end
 
-    // calibration list
+    // calibration list, the earliest CAL first among those due together
     due = 0;
+    cal_latency = 0;
     refused = 0;
     ignored = 0;
     if (model_decode) begin
-      foreach (model_cal_due[k]) begin
-        if (model_cal_due[k] == model_tag) due++;
-        else kept_due.push_back(model_cal_due[k]);
+      foreach (model_cal[k]) begin
+        if (model_cal[k].due == model_tag) begin
+          if (due == 0) cal_latency = model_cal[k].latency;
+          due++;
+        end else begin
+          kept_cal.push_back(model_cal[k]);
+        end
       end
     end else begin
-      kept_due = model_cal_due;
+      kept_cal = model_cal;
     end
     if (cal && model_source == int'(SOURCE_CALIBRATION)) begin
-      if (model_cal_due.size() >= CAL_CAPACITY) refused = 1;
-      else kept_due.push_back((model_tag + 1 + model_cal_delay) % TAG_MODULUS);
+      if (model_cal.size() >= CAL_CAPACITY) refused = 1;
+      else kept_cal.push_back('{(model_tag + 1 + model_cal_delay) % TAG_MODULUS, model_latency});
     end
-    model_cal_due = kept_due;
+    model_cal = kept_cal;
 
     // acceptance
     take_external = l1a && model_source == int'(SOURCE_EXTERNAL);
@@ -266,7 +278,7 @@ module tb_timing;
         t.tag = model_self_tag;
       end else begin
         t.trigger_type = take_cal ? int'(TRIGGER_CALIBRATION) : int'(TRIGGER_EXTERNAL);
-        t.tag = modulo(model_tag - model_latency, TAG_MODULUS);
+        t.tag = modulo(model_tag - (take_cal ? cal_latency : model_latency), TAG_MODULUS);
       end
       age = modulo(model_tag - t.tag, TAG_MODULUS);
       t.l1id = model_l1id;
@@ -579,12 +591,12 @@ module tb_timing;
       0: dut.u_phase.copy_r[copy] ^= 1'b1;
       1: dut.u_count.copy_r[copy][bit_index%$bits(dut.u_count.copy_r[copy])] ^= 1'b1;
       2: dut.u_command.copy_r[copy][bit_index%$bits(dut.u_command.copy_r[copy])] ^= 1'b1;
-      3: dut.g_slot[0].u_slot.copy_r[copy][bit_index%11] ^= 1'b1;
-      4: dut.g_slot[3].u_slot.copy_r[copy][bit_index%11] ^= 1'b1;
+      3: dut.g_slot[0].u_slot.copy_r[copy][bit_index%SLOT_BITS] ^= 1'b1;
+      4: dut.g_slot[3].u_slot.copy_r[copy][bit_index%SLOT_BITS] ^= 1'b1;
       5: dut.u_trigger_bcid.g_pulse[0].u_pulse.copy_r[copy][bit_index%3] ^= 1'b1;
       6: dut.u_trigger_bcid.g_pulse[2].u_pulse.copy_r[copy][bit_index%3] ^= 1'b1;
       7: dut.u_trigger_bcid.g_pulse[4].u_pulse.copy_r[copy][bit_index%3] ^= 1'b1;
-      default: dut.g_slot[1].u_slot.copy_r[copy][bit_index%11] ^= 1'b1;
+      default: dut.g_slot[1].u_slot.copy_r[copy][bit_index%SLOT_BITS] ^= 1'b1;
     endcase
     upset_now = 1;
   endtask
@@ -864,6 +876,102 @@ module tb_timing;
           "CAL outside calibration mode schedules nothing");
   endtask
 
+  // Sends a CAL and returns its crossing and BCID once it has been sampled, so settings may
+  // change as soon as it returns.
+  task automatic send_cal(output int crossing, output int bcid);
+    command_plan.push_back(CODEWORD[CAL]);
+    while (command_plan.size() > 0) tick();
+    crossing = model_tag;
+    bcid = model_bcid;
+    tick();
+  endtask
+
+  task automatic test_calibration_latency();
+    int cal_crossing;
+    int cal_bcid;
+    int early_crossing;
+    int early_bcid;
+    int expected_tag;
+    int expected_bcid;
+    $display("calibration trigger keeps the LATENCY of its CAL across LATENCY writes");
+    reset_release(3, 1, IDLE_WORD);
+    cfg.source = SOURCE_CALIBRATION;
+    cfg.orbit_length = 12'd3564;
+    cfg.inject_enable = '0;
+
+    // LATENCY lowered from 480 to 100 about 300 crossings after the CAL
+    cfg.latency = 9'd480;
+    cfg.cal_delay = 9'd511;
+    ticks(20);
+    clear_directed();
+    send_cal(cal_crossing, cal_bcid);
+    ticks(600);
+    cfg.latency = 9'd100;
+    ticks(2 * (512 - 300) + 2 * TRIGGER_DELAY + 20);
+    expected_tag  = modulo(cal_crossing + 1 + 511 - 480, TAG_MODULUS);
+    expected_bcid = modulo(cal_bcid + 1 + 511 - 480, 3564);
+    check(directed_triggers == 1 && last_trigger.trigger_type == TRIGGER_CALIBRATION, $sformatf(
+          "one calibration trigger after the LATENCY write, %0d", directed_triggers));
+    check(int'(last_trigger.tag) == expected_tag && int'(last_trigger.bcid) == expected_bcid,
+          $sformatf(
+          "LATENCY 480 of the CAL: T %0d BCID %0d, expected %0d %0d",
+          last_trigger.tag,
+          last_trigger.bcid,
+          expected_tag,
+          expected_bcid
+          ));
+
+    // raised from 16 to 480 while the CAL waits, so T lies after the CAL
+    cfg.latency   = 9'd16;
+    cfg.cal_delay = 9'd200;
+    clear_directed();
+    send_cal(cal_crossing, cal_bcid);
+    ticks(40);
+    cfg.latency = 9'd480;
+    ticks(2 * 200 + 2 * TRIGGER_DELAY + 20);
+    expected_tag = modulo(cal_crossing + 1 + 200 - 16, TAG_MODULUS);
+    check(directed_triggers == 1 && int'(last_trigger.tag) == expected_tag, $sformatf(
+          "LATENCY 16 of the CAL: T %0d, expected %0d", last_trigger.tag, expected_tag));
+
+    // Two L1As due in one crossing, the later CAL in the slot freed by an earlier trigger. The
+    // trigger takes the LATENCY of the earlier CAL, and the other L1A is ignored.
+    clear_directed();
+    cfg.latency   = 9'd50;
+    cfg.cal_delay = 9'd100;
+    send_cal(cal_crossing, cal_bcid);
+    cfg.latency   = 9'd60;
+    cfg.cal_delay = 9'd200;
+    send_cal(early_crossing, early_bcid);
+    ticks(2 * 110);
+    check(directed_triggers == 1, $sformatf(
+          "first calibration trigger out before the third CAL, %0d", directed_triggers));
+    wait_phase1();
+    cfg.latency   = 9'd70;
+    cfg.cal_delay = 9'(modulo(early_crossing + 199 - model_tag, TAG_MODULUS));
+    send_cal(cal_crossing, cal_bcid);
+    check(modulo(cal_crossing + 1 + int'(cfg.cal_delay), TAG_MODULUS) == modulo(
+          early_crossing + 1 + 200, TAG_MODULUS), "third CAL due with the second");
+    ticks(2 * 200);
+    expected_tag  = modulo(early_crossing + 1 + 200 - 60, TAG_MODULUS);
+    expected_bcid = modulo(early_bcid + 1 + 200 - 60, 3564);
+    check(directed_triggers == 2 && directed_steps[COUNT_IGNORED_L1A] == 1, $sformatf(
+          "two L1As in one crossing: %0d triggers, %0d ignored",
+          directed_triggers,
+          directed_steps[COUNT_IGNORED_L1A]
+          ));
+    check(int'(last_trigger.tag) == expected_tag && int'(last_trigger.bcid) == expected_bcid,
+          $sformatf(
+          "earlier CAL's LATENCY 60: T %0d BCID %0d, expected %0d %0d",
+          last_trigger.tag,
+          last_trigger.bcid,
+          expected_tag,
+          expected_bcid
+          ));
+    cfg.latency = 9'd480;
+    cfg.cal_delay = 9'd481;
+    cfg.source = SOURCE_EXTERNAL;
+  endtask
+
   task automatic test_strobe_errors();
     strobe_event_t events[5] = '{
         STROBE_EARLY,
@@ -997,6 +1105,7 @@ module tb_timing;
     test_l1id_ec0();
     test_sources();
     test_calibration_queue();
+    test_calibration_latency();
     test_strobe_errors();
     test_reset_under_traffic();
     test_upsets();
