@@ -206,10 +206,11 @@ module fv_timing
   logic [   LATENCY_W-1:0] cal_latency;
 
   // Of two L1As due in one crossing, the one of the earlier CAL is taken and the other ignored.
+  // A slot whose L1A falls due is free for a CAL of the same crossing.
   for (genvar k = 0; k < CAL_SLOTS; k++) begin : g_due
     assign slot_valid[k] = slot_r[k].valid;
     assign slot_due[k]   = decode && slot_r[k].valid && (slot_r[k].due == count_r.tag);
-    assign slot_free[k]  = !slot_r[k].valid;
+    assign slot_free[k]  = !slot_r[k].valid || slot_due[k];
     assign slot_first[k] = slot_due[k] && !(|(slot_due & slot_r[k].ahead));
   end
 

@@ -256,8 +256,9 @@ module tb_timing;
     end else begin
       kept_cal = model_cal;
     end
+    // an L1A due in this crossing has already left its place
     if (cal && model_source == int'(SOURCE_CALIBRATION)) begin
-      if (model_cal.size() >= CAL_CAPACITY) refused = 1;
+      if (kept_cal.size() >= CAL_CAPACITY) refused = 1;
       else kept_cal.push_back('{(model_tag + 1 + model_cal_delay) % TAG_MODULUS, model_latency});
     end
     model_cal = kept_cal;
@@ -972,6 +973,40 @@ module tb_timing;
     cfg.source = SOURCE_EXTERNAL;
   endtask
 
+  task automatic test_calibration_reuse();
+    int cal_crossing;
+    int cal_bcid;
+    int first_crossing;
+    int expected_tag;
+    $display("CAL in the crossing where a full queue's first L1A falls due");
+    cfg.source = SOURCE_CALIBRATION;
+    cfg.latency = 9'd100;
+    cfg.cal_delay = 9'd40;
+    cfg.inject_enable = '0;
+    ticks(20);
+    clear_directed();
+    send_cal(first_crossing, cal_bcid);
+    repeat (3) send_cal(cal_crossing, cal_bcid);
+    while (model_tag != modulo(first_crossing + 40, TAG_MODULUS)) tick();
+    wait_phase1();
+    cfg.latency = 9'd200;
+    send_cal(cal_crossing, cal_bcid);
+    check(cal_crossing == modulo(first_crossing + 41, TAG_MODULUS),
+          "fifth CAL in the due crossing of the first");
+    ticks(2 * 60);
+    expected_tag = modulo(cal_crossing + 41 - 200, TAG_MODULUS);
+    check(directed_triggers == 5 && directed_steps[COUNT_IGNORED_L1A] == 0, $sformatf(
+          "fifth CAL takes the place freed in its crossing: %0d triggers, %0d ignored",
+          directed_triggers,
+          directed_steps[COUNT_IGNORED_L1A]
+          ));
+    check(int'(last_trigger.tag) == expected_tag, $sformatf(
+          "fifth trigger T %0d, expected %0d", last_trigger.tag, expected_tag));
+    cfg.latency = 9'd480;
+    cfg.cal_delay = 9'd481;
+    cfg.source = SOURCE_EXTERNAL;
+  endtask
+
   task automatic test_strobe_errors();
     strobe_event_t events[5] = '{
         STROBE_EARLY,
@@ -1106,6 +1141,7 @@ module tb_timing;
     test_sources();
     test_calibration_queue();
     test_calibration_latency();
+    test_calibration_reuse();
     test_strobe_errors();
     test_reset_under_traffic();
     test_upsets();
