@@ -133,9 +133,10 @@ the self or calibration mode is ignored and steps the ignored-L1A counter. A CAL
 ``o_inject`` in every mode, but schedules an internal L1A only in the calibration mode. Up to four
 calibration triggers can be scheduled at once. The L1A of a further CAL is counted as ignored, and
 so is the second of two calibration L1As that fall due in one crossing (possible only after
-``CAL_DELAY`` was lowered). The place of an internal L1A becomes free in the crossing after it falls
-due, so a CAL in the crossing in which one of four waiting L1As falls due finds no place.
-``LATENCY`` and ``CAL_DELAY`` are read when the command is sampled. ``o_inject`` takes
+``CAL_DELAY`` was lowered), that is the one whose CAL came later. The place of an internal L1A is
+free again in the crossing in which it falls due, so a CAL in that crossing can take it.
+``LATENCY`` and ``CAL_DELAY`` are read when the command is sampled, and each internal L1A keeps
+the ``LATENCY`` read with its own CAL. ``o_inject`` takes
 ``INJECT_ENABLE`` as it is in the cycle after the CAL is sampled and holds it through crossing
 ``C``. A source change applies to commands sampled from the cycle in which the write takes effect.
 The hit count of crossing ``x`` is judged two cycles after its strobe cycle, with the
@@ -454,8 +455,9 @@ trigger accepted as ``ORBIT_LENGTH`` changes  uses the new length; if that is at
 ``INJECT_ENABLE`` write and a CAL             ``o_inject`` takes the value in force in the cycle
                                               after the CAL is sampled
 CAL while a calibration trigger waits         each CAL schedules its own internal L1A
-CAL with four calibration L1As waiting        no place, also when one of them falls due in the
-                                              same crossing; its L1A is counted as ignored
+CAL with four calibration L1As waiting        no place, and its L1A is counted as ignored
+CAL in the crossing in which a waiting        it takes the place of the L1A that falls due
+calibration L1A falls due
 counter step and CLEAR together               the clear wins: an event that would first show in
                                               the cycle after the write takes effect is lost
 reset ends with SDA low under a high SCL      seen as a START
