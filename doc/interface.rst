@@ -318,8 +318,10 @@ is sent, so the two bytes belong together. A wrong device address is not acknowl
 STOP in the middle of a byte ends the transfer. The register address wraps from ``0xFFFF`` to
 ``0x0000``, in writes and reads alike. SCL may run at up to 1 MHz.
 
-After reset the target ignores the bus until it sees a START. Both lines are taken as high when
-reset ends, so an SDA held low under a high SCL at that moment is seen as a START.
+After reset the target ignores the bus until it sees a START. SCL and SDA are sampled in reset as
+well, and the levels sampled at the edge that first samples ``i_rst_n`` high are the bus state from
+which the target starts. Only an SDA fall under a high SCL after that edge is a START, so an SDA
+held low under a high SCL when reset ends is not one.
 
 Every configuration register is triplicated and refreshed in every cycle. The field bits of a write
 are taken first, and a value outside the field's range then stores the nearest limit (so 600
@@ -455,7 +457,8 @@ CAL with four calibration L1As waiting        no place, also when one of them fa
                                               same crossing; its L1A is counted as ignored
 counter step and CLEAR together               the clear wins: an event that would first show in
                                               the cycle after the write takes effect is lost
-reset ends with SDA low under a high SCL      seen as a START
+reset ends with SDA low under a high SCL      not a START, the target stays idle until SDA next
+                                              falls under a high SCL
 ============================================  ======================================================
 
 Numbers for verification

@@ -32,15 +32,16 @@ module fv_i2c_target
   logic               state_mismatch;
 
   // SYNCHRONIZERS
+  // The pins are sampled in reset too, so the filters start from the real bus levels. A reset
+  // value would read as an edge wherever a line is low when reset ends.
   logic [        4:0] pins;
 
   fv_sync #(
-      .WIDTH      (5),
-      .STAGES     (2),
-      .RESET_VALUE(5'b000_11)
+      .WIDTH (5),
+      .STAGES(2)
   ) u_sync (
       .i_clk  (i_clk),
-      .i_rst_n(i_rst_n),
+      .i_rst_n(1'b1),
       .i_d    ({i_device_address, i_scl, i_sda}),
       .o_q    (pins)
   );

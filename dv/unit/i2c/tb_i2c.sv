@@ -665,12 +665,12 @@ module tb_i2c;
         dut.u_target.u_state.copy_r[copy][index] = !dut.u_target.u_state.copy_r[copy][index];
       end
       5: begin
-        index = index % 4;
+        index = index % $bits(dut.u_target.u_scl_filter.u_state.copy_r[0]);
         dut.u_target.u_scl_filter.u_state.copy_r[copy][index] =
             !dut.u_target.u_scl_filter.u_state.copy_r[copy][index];
       end
       6: begin
-        index = index % 4;
+        index = index % $bits(dut.u_target.u_sda_filter.u_state.copy_r[0]);
         dut.u_target.u_sda_filter.u_state.copy_r[copy][index] =
             !dut.u_target.u_sda_filter.u_state.copy_r[copy][index];
       end
@@ -1263,6 +1263,106 @@ module tb_i2c;
     bus = FAST_PLUS;
   endtask
 
+  // RESET WITH THE BUS IN USE
+  // At the top level the internal reset ends two edges after the edge that first samples i_rst_n
+  // high, and the bus levels sampled at that edge are the starting levels. Here i_rst_n is the
+  // internal reset, so the levels of the second edge before the first edge out of reset are taken.
+  // SDA is pulled low under a high SCL before the sda_low_edges-th edge before that first edge.
+  task automatic reset_on_bus(input int sda_low_edges);
+    @(negedge clk);
+    rst_n = 1'b0;
+    rst_tmr_n = '0;
+    for (int k = 8; k > 0; k--) begin
+      if (k == sda_low_edges) master_sda_low = 1'b1;
+      @(negedge clk);
+    end
+    rst_n = 1'b1;
+    rst_tmr_n = '1;
+  endtask
+
+  // Bytes of a CAL_DELAY write, starting with SCL low after a reset.
+  function automatic void write_bytes(input int data, input bit expect_write, ref bus_op_t ops[$]);
+    int cal_delay;
+    cal_delay = field[F_CAL_DELAY].address;
+    ops.push_back(op(OP_SEND, device << 1));
+    ops.push_back(op(OP_SEND, cal_delay >> 8));
+    ops.push_back(op(OP_SEND, cal_delay & 'hFF));
+    ops.push_back(op(OP_SEND, data >> 8));
+    if (expect_write) ops.push_back(op(OP_EXPECT_WRITE, data, 8, cal_delay));
+    ops.push_back(op(OP_SEND, data & 'hFF));
+  endfunction
+
+  function automatic int acknowledged(input int results[$]);
+    int count;
+    count = 0;
+    foreach (results[k]) count += results[k];
+    return count;
+  endfunction
+
+  task automatic test_reset_on_busy_bus();
+    bus_op_t ops[$];
+    int results[$];
+    int cal_delay;
+    $display("reset released with SDA low under a high SCL");
+    cal_delay = field[F_CAL_DELAY].address;
+    bus = FAST_PLUS;
+
+    // SDA held low through the end of reset, bytes without a START, then a repeated START
+    reset_on_bus(6);
+    #2000;
+    master_scl_low = 1'b1;
+    ops.delete();
+    write_bytes('h0123, 1'b0, ops);
+    execute(ops, results);
+    check(acknowledged(results) == 0, $sformatf(
+          "no acknowledge without a START after reset: %0d of 5 bytes", acknowledged(results)));
+    check(dut.u_target.state_r.state == fv_config_pkg::I2C_IDLE,
+          "target idle after bytes without a START");
+    settle();
+    ops = '{op(OP_RESTART)};
+    write_bytes('h0123, 1'b1, ops);
+    ops.push_back(op(OP_STOP));
+    execute(ops, results);
+    check(acknowledged(results) == 5, $sformatf(
+          "write after a START acknowledged: %0d of 5 bytes", acknowledged(results)));
+    settle();
+    read_and_check(cal_delay, 1, "written after a START");
+
+    // SDA low at the edge whose levels are taken, then a STOP and a full transfer
+    reset_on_bus(2);
+    #(bus.start_hold);
+    master_scl_low = 1'b1;
+    ops.delete();
+    write_bytes('h0045, 1'b0, ops);
+    ops.push_back(op(OP_STOP));
+    execute(ops, results);
+    check(acknowledged(results) == 0, $sformatf(
+          "no acknowledge for SDA low at the sampled edge: %0d of 5 bytes", acknowledged(results)));
+    settle();
+    read_and_check(cal_delay, 1, "no write without a START");
+    write_register(cal_delay, 'h0067);
+    read_and_check(cal_delay, 1, "written after a STOP");
+
+    // SDA falling one edge later is a START
+    reset_on_bus(1);
+    #(bus.start_hold);
+    master_scl_low = 1'b1;
+    ops.delete();
+    write_bytes('h0089, 1'b1, ops);
+    ops.push_back(op(OP_STOP));
+    execute(ops, results);
+    check(acknowledged(results) == 5, $sformatf(
+          "START after the sampled edge acknowledged: %0d of 5 bytes", acknowledged(results)));
+    settle();
+    read_and_check(cal_delay, 1, "written after a START in reset");
+
+    // bus free at the end of reset
+    reset_on_bus(0);
+    #(bus.free);
+    write_register(cal_delay, 'h00AB);
+    read_and_check(cal_delay, 1, "written after reset with the bus free");
+  endtask
+
   initial begin
     void'($urandom(SEED));
     fill_map();
@@ -1290,6 +1390,7 @@ module tb_i2c;
     test_search_bound();
     test_upsets();
     test_bus_speeds();
+    test_reset_on_busy_bus();
 
     check(sda_violations == 0, "target never changed SDA while SCL was high");
     $display("%0d register writes, %0d register captures", writes_seen, captures);
