@@ -427,6 +427,9 @@ module fv_timing
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     i_config.orbit_length >= ORBIT_W'(ORBIT_MIN));
 
+  a_one_first_cal :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) cal_due |-> $onehot(slot_first));
+
   a_source_known :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_config.source != SOURCE_W'(3));
 `endif
