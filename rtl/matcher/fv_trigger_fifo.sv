@@ -391,10 +391,32 @@ module fv_trigger_fifo
   a_free_matches_occupancy :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) entry_free == (occupancy != DEPTH));
 
+  // Entries held and slots refilled behind the sweep, from the entry writes and pops alone
+  logic [TRIGGER_DEPTH-1:0] entry_held_r;
+  logic                     refilled_read_r;
+  logic                     refilled_repair_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      entry_held_r      <= '0;
+      refilled_read_r   <= 1'b0;
+      refilled_repair_r <= 1'b0;
+    end else begin
+      if (head_pop) begin
+        entry_held_r[popped_slot] <= 1'b0;
+      end
+      if (entry_write) begin
+        entry_held_r[o_entry_slot] <= 1'b1;
+      end
+      refilled_read_r   <= entry_write && (o_entry_slot == pointers_r.sweep);
+      refilled_repair_r <= refilled_read_r || (entry_write && (o_entry_slot == sweep_slot_r));
+    end
+  end
+
+  // A write-back goes to a held entry that was not written again since the sweep read it.
   a_sweep_writes_live_slot :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) sweep_write |-> slot_occupied(
-      pointers_r.write, pointers_r.builder, repair_slot_r
-  ));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      sweep_write |-> (entry_held_r[repair_slot_r] && !refilled_repair_r));
 
   a_record_only_when_needed :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
