@@ -125,11 +125,13 @@ module fv_framer (
 
   // Cycles between word slots, less one
   function automatic logic [PACE_W-1:0] pace_reload(input logic [RATE_W-1:0] rate);
+    logic [PACE_W-1:0] reload;
     case (rate)
-      RATE_320: return PACE_W'(3);
-      RATE_640: return PACE_W'(1);
-      default:  return PACE_W'(0);
+      RATE_320: reload = PACE_W'(3);
+      RATE_640: reload = PACE_W'(1);
+      default:  reload = PACE_W'(0);
     endcase
+    return reload;
   endfunction
 
   // STATE DECODE

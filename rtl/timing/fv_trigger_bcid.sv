@@ -21,11 +21,14 @@ module fv_trigger_bcid
   function automatic logic [TAG_W-1:0] reduce(
       input logic [TAG_W-1:0] remainder, input logic [ORBIT_W-1:0] orbit_length, input int shift);
     logic [DIVISOR_W-1:0] divisor;
+    logic [    TAG_W-1:0] reduced;
     divisor = DIVISOR_W'(orbit_length) << shift;
     if (DIVISOR_W'(remainder) >= divisor) begin
-      return remainder - divisor[TAG_W-1:0];
+      reduced = remainder - divisor[TAG_W-1:0];
+    end else begin
+      reduced = remainder;
     end
-    return remainder;
+    return reduced;
   endfunction
 
   // PULSES
