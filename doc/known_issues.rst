@@ -44,12 +44,16 @@ Weaknesses
 Coverage holes
 --------------
 
-``make coverage`` leaves these lines and branches of the RTL unreached. None is excluded.
+``make coverage`` reaches every line and branch of the RTL outside the two exclusion rules
+(assertion-only code and an elaboration-only function).
 
-* The saturation arm of the backlog in ``fv_count_spreader`` is reached by no test.
-* Arms whose only statement is ``return`` (``pace_reload`` in ``fv_framer``, ``reduce`` in
-  ``fv_trigger_bcid``) count as unreached in the coverage of the simulator even when they run,
-  because the counter lands after the jump. They are counted as missed.
+* The saturation of the backlog in ``fv_count_spreader`` is reached only by the spreader's own
+  testbench, which holds the input at its largest value until more events are pending than a
+  16-bit counter holds. No collector or top-level test saturates it.
+* An arm whose only statement is ``return`` counts as unreached in the coverage of the simulator
+  even when it runs, because the counter lands after the jump. Functions with several arms
+  therefore assign a result in each arm and return it once, as ``pace_reload`` in ``fv_framer``
+  and ``reduce`` in ``fv_trigger_bcid`` do.
 
 Not built or not run yet
 ------------------------
