@@ -1,7 +1,7 @@
 VERILATOR ?= verilator
 TOP_BUILD ?= build/top
 TOP_FILELIST ?= rtl/fv_roc_sim.f
-TOP_JOBS ?= 2
+TOP_JOBS ?= 4
 TOP_TESTS ?=
 TOP_TIMEOUT ?= 900
 TOP_OBJCACHE := $(shell command -v ccache 2> /dev/null)
