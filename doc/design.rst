@@ -71,6 +71,11 @@ command's actions take effect. The self-trigger count arrives from the column re
 after its strobe cycle and is taken at the next decode cycle. A second count that reaches the
 threshold before then is counted as an ignored L1A.
 
+Each calibration slot holds the due crossing of its internal L1A, the ``latency`` sampled with its
+CAL and the slots whose CAL came earlier (``ahead``). When two slots fall due together the one with
+the earlier CAL makes the trigger, and the candidate takes ``T`` from that slot's latency, not from
+the current setting. A slot that falls due is free for a CAL decoded in the same crossing.
+
 The header BCID is ``(BCID_now - age(T)) mod ORBIT_LENGTH``. ``fv_trigger_bcid`` reduces the age,
 which is below 1,024, by conditional subtraction of ``ORBIT_LENGTH`` times 2\ :sup:`k` for ``k``
 from 5 down to 0 (``QUOTIENT_W`` is 6 because the orbit is at least 16). It makes two subtractions
@@ -183,7 +188,9 @@ response returns. The tag is the engine's hold if the hold is older than ``tag -
 stops at the expiry age, and the data of the younger triggers waiting behind the old one is kept.
 The retention ``R = LATENCY + before + after + L_search + D + 2`` is formed from the current
 settings. The
-response is registered (``response_r``) and applied in the next cycle. The retire pointer moves to
+response is registered (``response_r``) and applied in the next cycle. Its fields are loaded only
+with a done pulse, and the pointer and error bit only from a written entry, so the copies never
+hold what reset did not define (the index returns old RAM contents for an unwritten entry). The retire pointer moves to
 the returned pointer only if the entry is correct and written and its distance behind the write
 pointer is at most the occupancy, so it moves neither backward nor past the write pointer.
 ``o_retire_crossing`` holds the crossing of the last move. Until the first move it reads
@@ -348,8 +355,11 @@ clamps each field into its range. The search late bound has a separate triplicat
 11-bit hold count. A raised bound is taken at once, and a lowered one is held back for 1,024
 crossings (``SEARCH_HOLD_CROSSINGS``), a further lowering restarting the count.
 
-``fv_i2c_target`` brings SCL, SDA and the three address pins in through a two-stage ``fv_sync``.
-SCL and SDA then pass ``fv_i2c_filter``, which lets a change through after five stable cycles. An
+``fv_i2c_target`` brings SCL, SDA and the three address pins in through a two-stage ``fv_sync``,
+which has no reset so that it samples the bus during reset too. SCL and SDA then pass
+``fv_i2c_filter``, which lets a change through after five stable cycles. In the first cycle after
+reset each filter takes its line as its level and gives no edge, so an SDA held low under a high
+SCL as reset ends is not a START. An
 SDA edge under a high SCL counts as START or STOP only once SCL has stayed high for a further 12
 cycles (``CONDITION_CYCLES``). The target state and both filters are triplicated, and the byte
 shift and data registers are plain. A read takes the register value in the cycle after the request.
@@ -481,7 +491,7 @@ only the sweep counts trigger entry errors.
 **Reset chains.** ``fv_reset_sync`` has three separate two-stage chains, which have no reset and
 are marked ``keep``. Chain ``k`` resets copy ``k`` of each ``fv_tmr_reg``, so an upset in one
 chain resets one copy and the vote repairs it. The voted output ``rst_n`` resets the plain flops
-that have a reset and the I2C synchronizer. The phase and counter registers of ``fv_timing`` take
+that have a reset. The phase and counter registers of ``fv_timing`` take
 no chain and are reset through their next value.
 
 **Out-of-reset flags.** The voted reset reaches some 35,000 registers, so after layout it is a deep
