@@ -23,9 +23,12 @@ constexpr const char* kKnownFailures = "dv/tb/known_failures.txt";
 void usage() {
   std::printf(
       "usage: Vfv_roc_top [-v] [-j JOBS] [--scl-period CYCLES] [--known-fail NAME,...]\n"
-      "                   [--known-failures FILE] [--targets] [all | extended | TEST...]\n"
+      "                   [--known-failures FILE] [--seed N | --seeds A-B,C,...] [--targets]\n"
+      "                   [all | extended | TEST...]\n"
       "With no test named the default suite runs. A known failure is run and reported but does\n"
       "not fail the run; the names come from --known-fail and from %s.\n"
+      "--seed runs every selected test with seed N in place of its own, and --seeds runs it once\n"
+      "for each seed listed. Such a run is named TEST/SEED, and a known failure may name either.\n"
       "tests:\n",
       kKnownFailures);
   for (const tb::TestCase& test : tb::test_cases())
@@ -55,12 +58,40 @@ bool read_known(const std::string& path, bool required, std::set<std::string>& n
   return true;
 }
 
-bool run_test(const tb::TestCase& test, bool verbose) {
-  std::printf("RUN  %s (seed %llu)\n", test.name.c_str(),
-              static_cast<unsigned long long>(test.seed));
+// A sweep gives ranges and single seeds, for example 1-20,37.
+bool parse_seeds(const std::string& list, std::vector<uint64_t>& seeds) {
+  std::stringstream stream(list);
+  std::string item;
+  while (std::getline(stream, item, ',')) {
+    if (item.empty()) continue;
+    size_t dash = item.find('-');
+    char* end = nullptr;
+    uint64_t first = std::strtoull(item.c_str(), &end, 10);
+    if (end == item.c_str() || (dash == std::string::npos ? *end != '\0' : *end != '-'))
+      return false;
+    uint64_t last = first;
+    if (dash != std::string::npos) {
+      const char* rest = item.c_str() + dash + 1;
+      last = std::strtoull(rest, &end, 10);
+      if (end == rest || *end != '\0' || last < first) return false;
+    }
+    for (uint64_t seed = first; seed <= last; ++seed) seeds.push_back(seed);
+  }
+  return !seeds.empty();
+}
+
+struct Run {
+  const tb::TestCase* test;
+  uint64_t seed;
+  std::string name;  // TEST/SEED when a seed is given on the command line
+};
+
+bool run_test(const Run& run, bool verbose) {
+  const tb::TestCase& test = *run.test;
+  std::printf("RUN  %s (seed %llu)\n", run.name.c_str(), static_cast<unsigned long long>(run.seed));
   std::fflush(stdout);
   std::clock_t started = std::clock();
-  tb::Bench bench(test.name, test.seed, test.max_cycles);
+  tb::Bench bench(test.name, run.seed, test.max_cycles);
   bench.checker.verbose = verbose;
   bench.upsets.verbose = verbose;
   try {
@@ -72,7 +103,7 @@ bool run_test(const tb::TestCase& test, bool verbose) {
   bool passed = bench.errors() == 0;
   double cpu = static_cast<double>(std::clock() - started) / CLOCKS_PER_SEC;
   std::printf("%s %s, %d errors, %llu cycles, %.1f s (%.1f s CPU)\n", passed ? "PASS" : "FAIL",
-              test.name.c_str(), bench.errors(), static_cast<unsigned long long>(bench.cycle()),
+              run.name.c_str(), bench.errors(), static_cast<unsigned long long>(bench.cycle()),
               bench.seconds(), cpu);
   std::fflush(stdout);
   return passed;
@@ -96,10 +127,9 @@ void copy_out(FILE* file) {
 
 // Every test runs in a child process of its own, so a crash fails that test alone and up to
 // JOBS tests run at once. The output of a test is held until it ends.
-std::map<std::string, bool> run_tests(const std::vector<const tb::TestCase*>& selected, int jobs,
-                                      bool verbose) {
+std::map<std::string, bool> run_tests(const std::vector<Run>& selected, int jobs, bool verbose) {
   struct Child {
-    const tb::TestCase* test;
+    const Run* run;
     FILE* output;
   };
   std::map<pid_t, Child> running;
@@ -108,24 +138,24 @@ std::map<std::string, bool> run_tests(const std::vector<const tb::TestCase*>& se
 
   while (next < selected.size() || !running.empty()) {
     while (next < selected.size() && static_cast<int>(running.size()) < jobs) {
-      const tb::TestCase* test = selected[next++];
+      const Run* run = &selected[next++];
       FILE* output = std::tmpfile();
       std::fflush(stdout);
       pid_t pid = output ? fork() : -1;
       if (pid == 0) {
         dup2(fileno(output), STDOUT_FILENO);
         dup2(fileno(output), STDERR_FILENO);
-        bool passed = run_test(*test, verbose);
+        bool passed = run_test(*run, verbose);
         std::fflush(stdout);
         std::fflush(stderr);
         _exit(passed ? 0 : 1);
       }
       if (pid < 0) {
         if (output) std::fclose(output);
-        results[test->name] = run_test(*test, verbose);
+        results[run->name] = run_test(*run, verbose);
         continue;
       }
-      running[pid] = Child{test, output};
+      running[pid] = Child{run, output};
     }
     if (running.empty()) continue;
 
@@ -136,8 +166,8 @@ std::map<std::string, bool> run_tests(const std::vector<const tb::TestCase*>& se
     copy_out(it->second.output);
     bool passed = WIFEXITED(status) && WEXITSTATUS(status) == 0;
     if (WIFSIGNALED(status))
-      std::printf("FAIL %s, ended by signal %d\n", it->second.test->name.c_str(), WTERMSIG(status));
-    results[it->second.test->name] = passed;
+      std::printf("FAIL %s, ended by signal %d\n", it->second.run->name.c_str(), WTERMSIG(status));
+    results[it->second.run->name] = passed;
     running.erase(it);
   }
   return results;
@@ -152,6 +182,7 @@ int main(int argc, char** argv) {
   bool known_file_given = false;
   bool verbose = false;
   int jobs = 1;
+  std::vector<uint64_t> seeds;
   for (int index = 1; index < argc; ++index) {
     std::string argument = argv[index];
     bool has_value = index + 1 < argc;
@@ -167,6 +198,15 @@ int main(int argc, char** argv) {
     } else if (argument == "--known-failures" && has_value) {
       known_file = argv[++index];
       known_file_given = true;
+    } else if ((argument == "--seed" || argument == "--seeds") && has_value) {
+      std::string list = argv[++index];
+      bool single = argument == "--seed";
+      if (!seeds.empty() || !parse_seeds(list, seeds) || (single && seeds.size() != 1)) {
+        std::printf("bad seed list %s\n", list.c_str());
+        usage();
+        std::printf("0 passed, 1 failed\n");
+        return 1;
+      }
     } else if (argument == "--targets") {
       list_targets();
       return 0;
@@ -202,26 +242,37 @@ int main(int argc, char** argv) {
   }
   for (const std::string& name : known) {
     bool exists = false;
-    for (const tb::TestCase& test : tb::test_cases()) exists |= test.name == name;
+    std::string test_name = name.substr(0, name.find('/'));
+    for (const tb::TestCase& test : tb::test_cases()) exists |= test.name == test_name;
     if (!exists) std::printf("known failure %s names no test\n", name.c_str());
   }
 
-  std::map<std::string, bool> results = run_tests(selected, jobs, verbose);
+  std::vector<Run> runs;
+  for (const tb::TestCase* test : selected) {
+    if (seeds.empty()) {
+      runs.push_back(Run{test, test->seed, test->name});
+      continue;
+    }
+    for (uint64_t seed : seeds)
+      runs.push_back(Run{test, seed, test->name + "/" + std::to_string(seed)});
+  }
+
+  std::map<std::string, bool> results = run_tests(runs, jobs, verbose);
 
   // SUMMARY
   int passed = 0, failed = 0;
   std::vector<std::string> known_failed, known_passed, unexpected;
-  for (const tb::TestCase* test : selected) {
-    bool pass = results[test->name];
-    bool is_known = known.count(test->name) > 0;
+  for (const Run& run : runs) {
+    bool pass = results[run.name];
+    bool is_known = known.count(run.name) > 0 || known.count(run.test->name) > 0;
     if (pass) {
       ++passed;
-      if (is_known) known_passed.push_back(test->name);
+      if (is_known) known_passed.push_back(run.name);
     } else if (is_known) {
-      known_failed.push_back(test->name);
+      known_failed.push_back(run.name);
     } else {
       ++failed;
-      unexpected.push_back(test->name);
+      unexpected.push_back(run.name);
     }
   }
   auto join = [](const std::vector<std::string>& list) {
