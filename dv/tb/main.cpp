@@ -1,3 +1,4 @@
+#include <sys/mman.h>
 #include <sys/wait.h>
 #include <unistd.h>
 
@@ -86,7 +87,7 @@ struct Run {
   std::string name;  // TEST/SEED when a seed is given on the command line
 };
 
-bool run_test(const Run& run, bool verbose) {
+bool run_test(const Run& run, bool verbose, uint64_t* cycles) {
   const tb::TestCase& test = *run.test;
   std::printf("RUN  %s (seed %llu)\n", run.name.c_str(), static_cast<unsigned long long>(run.seed));
   std::fflush(stdout);
@@ -101,6 +102,7 @@ bool run_test(const Run& run, bool verbose) {
   }
   bench.print_summary();
   bool passed = bench.errors() == 0;
+  *cycles = bench.cycle();
   double cpu = static_cast<double>(std::clock() - started) / CLOCKS_PER_SEC;
   std::printf("%s %s, %d errors, %llu cycles, %.1f s (%.1f s CPU)\n", passed ? "PASS" : "FAIL",
               run.name.c_str(), bench.errors(), static_cast<unsigned long long>(bench.cycle()),
@@ -126,8 +128,10 @@ void copy_out(FILE* file) {
 }
 
 // Every test runs in a child process of its own, so a crash fails that test alone and up to
-// JOBS tests run at once. The output of a test is held until it ends.
-std::map<std::string, bool> run_tests(const std::vector<Run>& selected, int jobs, bool verbose) {
+// JOBS tests run at once. The output of a test is held until it ends. The children return their
+// cycle counts through a shared page, and the total is left at 0 if there is none.
+std::map<std::string, bool> run_tests(const std::vector<Run>& selected, int jobs, bool verbose,
+                                      uint64_t& total_cycles) {
   struct Child {
     const Run* run;
     FILE* output;
@@ -135,24 +139,30 @@ std::map<std::string, bool> run_tests(const std::vector<Run>& selected, int jobs
   std::map<pid_t, Child> running;
   std::map<std::string, bool> results;
   size_t next = 0;
+  size_t length = std::max<size_t>(1, selected.size()) * sizeof(uint64_t);
+  void* shared = mmap(nullptr, length, PROT_READ | PROT_WRITE, MAP_SHARED | MAP_ANONYMOUS, -1, 0);
+  std::vector<uint64_t> local(selected.size(), 0);
+  uint64_t* cycles = shared == MAP_FAILED ? local.data() : static_cast<uint64_t*>(shared);
+  std::fill(cycles, cycles + selected.size(), 0);
 
   while (next < selected.size() || !running.empty()) {
     while (next < selected.size() && static_cast<int>(running.size()) < jobs) {
-      const Run* run = &selected[next++];
+      size_t slot = next++;
+      const Run* run = &selected[slot];
       FILE* output = std::tmpfile();
       std::fflush(stdout);
       pid_t pid = output ? fork() : -1;
       if (pid == 0) {
         dup2(fileno(output), STDOUT_FILENO);
         dup2(fileno(output), STDERR_FILENO);
-        bool passed = run_test(*run, verbose);
+        bool passed = run_test(*run, verbose, &cycles[slot]);
         std::fflush(stdout);
         std::fflush(stderr);
         _exit(passed ? 0 : 1);
       }
       if (pid < 0) {
         if (output) std::fclose(output);
-        results[run->name] = run_test(*run, verbose);
+        results[run->name] = run_test(*run, verbose, &cycles[slot]);
         continue;
       }
       running[pid] = Child{run, output};
@@ -170,6 +180,10 @@ std::map<std::string, bool> run_tests(const std::vector<Run>& selected, int jobs
     results[it->second.run->name] = passed;
     running.erase(it);
   }
+  total_cycles = 0;
+  if (shared == MAP_FAILED) return results;
+  for (size_t slot = 0; slot < selected.size(); ++slot) total_cycles += cycles[slot];
+  munmap(shared, length);
   return results;
 }
 
@@ -257,7 +271,8 @@ int main(int argc, char** argv) {
       runs.push_back(Run{test, seed, test->name + "/" + std::to_string(seed)});
   }
 
-  std::map<std::string, bool> results = run_tests(runs, jobs, verbose);
+  uint64_t cycles = 0;
+  std::map<std::string, bool> results = run_tests(runs, jobs, verbose, cycles);
 
   // SUMMARY
   int passed = 0, failed = 0;
@@ -286,6 +301,13 @@ int main(int argc, char** argv) {
     std::printf("known failures, not counted: %s\n", join(known_failed).c_str());
   if (!known_passed.empty())
     std::printf("known failures that now pass: %s\n", join(known_passed).c_str());
+  if (!seeds.empty() && cycles == 0) {
+    std::printf("%zu seeds for each of %zu tests, cycles not counted\n", seeds.size(),
+                selected.size());
+  } else if (!seeds.empty()) {
+    std::printf("%zu seeds for each of %zu tests, %llu cycles in all\n", seeds.size(),
+                selected.size(), static_cast<unsigned long long>(cycles));
+  }
   std::printf("%d passed, %d failed", passed, failed);
   if (!known_failed.empty()) std::printf(", %zu known failures", known_failed.size());
   std::printf("\n");

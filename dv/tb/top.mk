@@ -56,4 +56,24 @@ $(TOP_RESULT): $(TOP_DEPENDS) FORCE
 
 TEST_RESULTS += $(TOP_RESULT)
 
+# SEED SWEEP
+# Not part of make test. Every test of SOAK_TESTS runs once per seed of SOAK_SEEDS, then each
+# of SOAK_EXTENDED once with its own seed. The logs stay in $(TOP_BUILD)/soak.
+SOAK_SEEDS ?= 1-25
+SOAK_TESTS ?= random_1pct random_2pct target overload reset_mid_traffic reset_traffic \
+	l1a_burst_20 burst_absorbed upsets upsets_flop_ram tag_wrap overlap link_reset_corners
+SOAK_EXTENDED ?= upsets_long
+SOAK_JOBS ?= 3
+.PHONY: soak
+soak: $(TOP_BINARY)
+	@mkdir -p $(TOP_BUILD)/soak
+	@started=$$(date +%s); status=0; \
+	$(TOP_BINARY) -j $(SOAK_JOBS) --seeds $(SOAK_SEEDS) $(SOAK_TESTS) \
+	  > $(TOP_BUILD)/soak/sweep.log 2>&1 || status=1; \
+	$(if $(SOAK_EXTENDED),$(TOP_BINARY) -j $(SOAK_JOBS) $(SOAK_EXTENDED) \
+	  > $(TOP_BUILD)/soak/extended.log 2>&1 || status=1;) \
+	grep -h -E '^(failed|known failures|[0-9]+ seeds|[0-9]+ passed)' $(TOP_BUILD)/soak/sweep.log \
+	  $(if $(SOAK_EXTENDED),$(TOP_BUILD)/soak/extended.log); \
+	echo "wall time $$(( $$(date +%s) - started )) s"; exit $$status
+
 FORCE:
