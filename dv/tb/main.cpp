@@ -1,3 +1,4 @@
+#include <sys/mman.h>
 #include <sys/wait.h>
 #include <unistd.h>
 
@@ -23,9 +24,12 @@ constexpr const char* kKnownFailures = "dv/tb/known_failures.txt";
 void usage() {
   std::printf(
       "usage: Vfv_roc_top [-v] [-j JOBS] [--scl-period CYCLES] [--known-fail NAME,...]\n"
-      "                   [--known-failures FILE] [--targets] [all | extended | TEST...]\n"
+      "                   [--known-failures FILE] [--seed N | --seeds A-B,C,...] [--targets]\n"
+      "                   [all | extended | TEST...]\n"
       "With no test named the default suite runs. A known failure is run and reported but does\n"
       "not fail the run; the names come from --known-fail and from %s.\n"
+      "--seed runs every selected test with seed N in place of its own, and --seeds runs it once\n"
+      "for each seed listed. Such a run is named TEST/SEED, and a known failure may name either.\n"
       "tests:\n",
       kKnownFailures);
   for (const tb::TestCase& test : tb::test_cases())
@@ -55,12 +59,40 @@ bool read_known(const std::string& path, bool required, std::set<std::string>& n
   return true;
 }
 
-bool run_test(const tb::TestCase& test, bool verbose) {
-  std::printf("RUN  %s (seed %llu)\n", test.name.c_str(),
-              static_cast<unsigned long long>(test.seed));
+// A sweep gives ranges and single seeds, for example 1-20,37.
+bool parse_seeds(const std::string& list, std::vector<uint64_t>& seeds) {
+  std::stringstream stream(list);
+  std::string item;
+  while (std::getline(stream, item, ',')) {
+    if (item.empty()) continue;
+    size_t dash = item.find('-');
+    char* end = nullptr;
+    uint64_t first = std::strtoull(item.c_str(), &end, 10);
+    if (end == item.c_str() || (dash == std::string::npos ? *end != '\0' : *end != '-'))
+      return false;
+    uint64_t last = first;
+    if (dash != std::string::npos) {
+      const char* rest = item.c_str() + dash + 1;
+      last = std::strtoull(rest, &end, 10);
+      if (end == rest || *end != '\0' || last < first) return false;
+    }
+    for (uint64_t seed = first; seed <= last; ++seed) seeds.push_back(seed);
+  }
+  return !seeds.empty();
+}
+
+struct Run {
+  const tb::TestCase* test;
+  uint64_t seed;
+  std::string name;  // TEST/SEED when a seed is given on the command line
+};
+
+bool run_test(const Run& run, bool verbose, uint64_t* cycles) {
+  const tb::TestCase& test = *run.test;
+  std::printf("RUN  %s (seed %llu)\n", run.name.c_str(), static_cast<unsigned long long>(run.seed));
   std::fflush(stdout);
   std::clock_t started = std::clock();
-  tb::Bench bench(test.name, test.seed, test.max_cycles);
+  tb::Bench bench(test.name, run.seed, test.max_cycles);
   bench.checker.verbose = verbose;
   bench.upsets.verbose = verbose;
   try {
@@ -70,9 +102,10 @@ bool run_test(const tb::TestCase& test, bool verbose) {
   }
   bench.print_summary();
   bool passed = bench.errors() == 0;
+  *cycles = bench.cycle();
   double cpu = static_cast<double>(std::clock() - started) / CLOCKS_PER_SEC;
   std::printf("%s %s, %d errors, %llu cycles, %.1f s (%.1f s CPU)\n", passed ? "PASS" : "FAIL",
-              test.name.c_str(), bench.errors(), static_cast<unsigned long long>(bench.cycle()),
+              run.name.c_str(), bench.errors(), static_cast<unsigned long long>(bench.cycle()),
               bench.seconds(), cpu);
   std::fflush(stdout);
   return passed;
@@ -95,37 +128,44 @@ void copy_out(FILE* file) {
 }
 
 // Every test runs in a child process of its own, so a crash fails that test alone and up to
-// JOBS tests run at once. The output of a test is held until it ends.
-std::map<std::string, bool> run_tests(const std::vector<const tb::TestCase*>& selected, int jobs,
-                                      bool verbose) {
+// JOBS tests run at once. The output of a test is held until it ends. The children return their
+// cycle counts through a shared page, and the total is left at 0 if there is none.
+std::map<std::string, bool> run_tests(const std::vector<Run>& selected, int jobs, bool verbose,
+                                      uint64_t& total_cycles) {
   struct Child {
-    const tb::TestCase* test;
+    const Run* run;
     FILE* output;
   };
   std::map<pid_t, Child> running;
   std::map<std::string, bool> results;
   size_t next = 0;
+  size_t length = std::max<size_t>(1, selected.size()) * sizeof(uint64_t);
+  void* shared = mmap(nullptr, length, PROT_READ | PROT_WRITE, MAP_SHARED | MAP_ANONYMOUS, -1, 0);
+  std::vector<uint64_t> local(selected.size(), 0);
+  uint64_t* cycles = shared == MAP_FAILED ? local.data() : static_cast<uint64_t*>(shared);
+  std::fill(cycles, cycles + selected.size(), 0);
 
   while (next < selected.size() || !running.empty()) {
     while (next < selected.size() && static_cast<int>(running.size()) < jobs) {
-      const tb::TestCase* test = selected[next++];
+      size_t slot = next++;
+      const Run* run = &selected[slot];
       FILE* output = std::tmpfile();
       std::fflush(stdout);
       pid_t pid = output ? fork() : -1;
       if (pid == 0) {
         dup2(fileno(output), STDOUT_FILENO);
         dup2(fileno(output), STDERR_FILENO);
-        bool passed = run_test(*test, verbose);
+        bool passed = run_test(*run, verbose, &cycles[slot]);
         std::fflush(stdout);
         std::fflush(stderr);
         _exit(passed ? 0 : 1);
       }
       if (pid < 0) {
         if (output) std::fclose(output);
-        results[test->name] = run_test(*test, verbose);
+        results[run->name] = run_test(*run, verbose, &cycles[slot]);
         continue;
       }
-      running[pid] = Child{test, output};
+      running[pid] = Child{run, output};
     }
     if (running.empty()) continue;
 
@@ -136,10 +176,14 @@ std::map<std::string, bool> run_tests(const std::vector<const tb::TestCase*>& se
     copy_out(it->second.output);
     bool passed = WIFEXITED(status) && WEXITSTATUS(status) == 0;
     if (WIFSIGNALED(status))
-      std::printf("FAIL %s, ended by signal %d\n", it->second.test->name.c_str(), WTERMSIG(status));
-    results[it->second.test->name] = passed;
+      std::printf("FAIL %s, ended by signal %d\n", it->second.run->name.c_str(), WTERMSIG(status));
+    results[it->second.run->name] = passed;
     running.erase(it);
   }
+  total_cycles = 0;
+  if (shared == MAP_FAILED) return results;
+  for (size_t slot = 0; slot < selected.size(); ++slot) total_cycles += cycles[slot];
+  munmap(shared, length);
   return results;
 }
 
@@ -152,6 +196,7 @@ int main(int argc, char** argv) {
   bool known_file_given = false;
   bool verbose = false;
   int jobs = 1;
+  std::vector<uint64_t> seeds;
   for (int index = 1; index < argc; ++index) {
     std::string argument = argv[index];
     bool has_value = index + 1 < argc;
@@ -167,6 +212,15 @@ int main(int argc, char** argv) {
     } else if (argument == "--known-failures" && has_value) {
       known_file = argv[++index];
       known_file_given = true;
+    } else if ((argument == "--seed" || argument == "--seeds") && has_value) {
+      std::string list = argv[++index];
+      bool single = argument == "--seed";
+      if (!seeds.empty() || !parse_seeds(list, seeds) || (single && seeds.size() != 1)) {
+        std::printf("bad seed list %s\n", list.c_str());
+        usage();
+        std::printf("0 passed, 1 failed\n");
+        return 1;
+      }
     } else if (argument == "--targets") {
       list_targets();
       return 0;
@@ -202,26 +256,38 @@ int main(int argc, char** argv) {
   }
   for (const std::string& name : known) {
     bool exists = false;
-    for (const tb::TestCase& test : tb::test_cases()) exists |= test.name == name;
+    std::string test_name = name.substr(0, name.find('/'));
+    for (const tb::TestCase& test : tb::test_cases()) exists |= test.name == test_name;
     if (!exists) std::printf("known failure %s names no test\n", name.c_str());
   }
 
-  std::map<std::string, bool> results = run_tests(selected, jobs, verbose);
+  std::vector<Run> runs;
+  for (const tb::TestCase* test : selected) {
+    if (seeds.empty()) {
+      runs.push_back(Run{test, test->seed, test->name});
+      continue;
+    }
+    for (uint64_t seed : seeds)
+      runs.push_back(Run{test, seed, test->name + "/" + std::to_string(seed)});
+  }
+
+  uint64_t cycles = 0;
+  std::map<std::string, bool> results = run_tests(runs, jobs, verbose, cycles);
 
   // SUMMARY
   int passed = 0, failed = 0;
   std::vector<std::string> known_failed, known_passed, unexpected;
-  for (const tb::TestCase* test : selected) {
-    bool pass = results[test->name];
-    bool is_known = known.count(test->name) > 0;
+  for (const Run& run : runs) {
+    bool pass = results[run.name];
+    bool is_known = known.count(run.name) > 0 || known.count(run.test->name) > 0;
     if (pass) {
       ++passed;
-      if (is_known) known_passed.push_back(test->name);
+      if (is_known) known_passed.push_back(run.name);
     } else if (is_known) {
-      known_failed.push_back(test->name);
+      known_failed.push_back(run.name);
     } else {
       ++failed;
-      unexpected.push_back(test->name);
+      unexpected.push_back(run.name);
     }
   }
   auto join = [](const std::vector<std::string>& list) {
@@ -235,6 +301,13 @@ int main(int argc, char** argv) {
     std::printf("known failures, not counted: %s\n", join(known_failed).c_str());
   if (!known_passed.empty())
     std::printf("known failures that now pass: %s\n", join(known_passed).c_str());
+  if (!seeds.empty() && cycles == 0) {
+    std::printf("%zu seeds for each of %zu tests, cycles not counted\n", seeds.size(),
+                selected.size());
+  } else if (!seeds.empty()) {
+    std::printf("%zu seeds for each of %zu tests, %llu cycles in all\n", seeds.size(),
+                selected.size(), static_cast<unsigned long long>(cycles));
+  }
   std::printf("%d passed, %d failed", passed, failed);
   if (!known_failed.empty()) std::printf(", %zu known failures", known_failed.size());
   std::printf("\n");
