@@ -348,6 +348,28 @@ def read_lvs_report(lvsdb):
     return misses, examples
 
 
+def flatten_vias(gds, flat, unit):
+    # The deck purges the nets of every via cell instance in one pass that grows with the square
+    # of their number (an hour and more for a large unit), so the via cells are flattened into
+    # the top cell of a copy first. The geometry stays the same.
+    layout = kdb.Layout()
+    layout.read(str(gds))
+    top = layout.cell(unit)
+    if top is None:
+        raise CheckError(f"no cell {unit} in {gds}")
+    vias = [index for index in top.each_child_cell()
+            if layout.cell(index).name.startswith("VIA_")]
+    if not vias:
+        raise CheckError(f"no via cells in {gds}")
+    for layer in layout.layer_indexes():
+        shapes = top.begin_shapes_rec(layer)
+        shapes.unselect_all_cells()
+        shapes.select_cells(vias)
+        top.shapes(layer).insert(kdb.Region(shapes))
+    layout.delete_cells(vias)
+    layout.write(str(flat))
+
+
 def start_lvs(paths, gds, netlist, unit, run_dir):
     return Job([sys.executable, str(paths["lvs"]), f"--layout={gds}", f"--netlist={netlist}",
                 f"--topcell={unit}", f"--run_dir={run_dir}", "--run_mode=deep"],
@@ -390,7 +412,9 @@ def check_unit(paths, unit_dir, args):
     netlist, summary["macros"] = write_netlist(paths, results, unit, out_dir)
     lvs_dir = out_dir / "lvs"
     lvs_dir.mkdir()
-    lvs_job = start_lvs(paths, gds, netlist, unit, lvs_dir)
+    lvs_gds = out_dir / f"{unit}_flat_vias.gds"
+    flatten_vias(gds, lvs_gds, unit)
+    lvs_job = start_lvs(paths, lvs_gds, netlist, unit, lvs_dir)
     jobs = [lvs_job]
     try:
         # Units carry no metal fill, so the DRC runs on a filled copy.
@@ -423,7 +447,7 @@ def check_unit(paths, unit_dir, args):
         drc_end = max(job.start + runs[name][2] for name, job in drc_jobs.items())
         summary["drc_s"] = summary["fill_s"] + drc_end - drc_start
         summary["drc"] = counts
-        misses, examples, summary["lvs_s"] = finish_lvs(lvs_job, gds, lvs_dir, args.timeout)
+        misses, examples, summary["lvs_s"] = finish_lvs(lvs_job, lvs_gds, lvs_dir, args.timeout)
         summary["lvs"] = misses
     finally:
         for job in jobs:
