@@ -349,9 +349,9 @@ def read_lvs_report(lvsdb):
 
 
 def flatten_vias(gds, flat, unit):
-    # The deck purges the nets of every via cell instance in one pass that grows with the square
-    # of their number (an hour and more for a large unit), so the via cells are flattened into
-    # the top cell of a copy first. The geometry stays the same.
+    # The deck's net purge grows far faster than the number of via cell instances (27 minutes
+    # on fv_config), so the via cells are flattened into the top cell of a copy first. The
+    # geometry stays the same.
     layout = kdb.Layout()
     layout.read(str(gds))
     top = layout.cell(unit)
