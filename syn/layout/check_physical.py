@@ -397,6 +397,11 @@ def finish_lvs(job, gds, run_dir, timeout):
 
 
 # ONE UNIT
+def wait_for_slot(jobs, limit):
+    while sum(job.running() for job in jobs) >= limit:
+        time.sleep(2)
+
+
 def check_unit(paths, unit_dir, args):
     unit = unit_dir.name
     results = unit_dir / "flow" / "results" / PLATFORM / unit / "base"
@@ -408,7 +413,7 @@ def check_unit(paths, unit_dir, args):
     out_dir.mkdir(parents=True)
     summary = {"unit": unit}
 
-    # LVS starts first and the DRC jobs follow the fill, each on one thread.
+    # LVS starts first and the fill and DRC jobs follow, each on one thread.
     netlist, summary["macros"] = write_netlist(paths, results, unit, out_dir)
     lvs_dir = out_dir / "lvs"
     lvs_dir.mkdir()
@@ -421,13 +426,13 @@ def check_unit(paths, unit_dir, args):
         drc_gds = gds
         summary["fill_s"] = 0.0
         if args.fill:
+            wait_for_slot(jobs, args.jobs)
             drc_gds = out_dir / f"{unit}_filled.gds"
             summary["fill_s"] = insert_fill(paths, gds, drc_gds, unit, out_dir / "fill.log",
                                             args.timeout)
         drc_jobs = {}
         for name, (options, _, _) in DRC_RUNS.items():
-            while sum(job.running() for job in jobs) >= args.jobs:
-                time.sleep(2)
+            wait_for_slot(jobs, args.jobs)
             run_dir = out_dir / "drc" / name
             run_dir.mkdir(parents=True)
             drc_jobs[name] = Job(drc_command(paths, drc_gds, unit, run_dir, options),
