@@ -307,6 +307,14 @@ def write_netlist(paths, results, unit, out_dir):
 
 
 # LVS
+STATUS_NAMES = {
+    kdb.NetlistCrossReference.NoMatch: "no match",
+    kdb.NetlistCrossReference.Mismatch: "mismatch",
+    kdb.NetlistCrossReference.Skipped: "skipped",
+    kdb.NetlistCrossReference.None_: "not compared",
+}
+
+
 def read_lvs_report(lvsdb):
     database = kdb.LayoutVsSchematic()
     try:
@@ -326,23 +334,23 @@ def read_lvs_report(lvsdb):
         name = (layout or schematic).name
         if pair.status() in match:
             continue
+        misses["circuits"] += 1
         if layout is None or schematic is None:
-            misses["circuits"] += 1
             examples.append(f"circuit {name} only in {'schematic' if layout is None else 'layout'}")
             continue
+        examples.append(f"circuit {name} {STATUS_NAMES.get(pair.status(), pair.status())}")
         for kind, walk in (("nets", xref.each_net_pair), ("devices", xref.each_device_pair),
                            ("pins", xref.each_pin_pair),
                            ("subcircuits", xref.each_subcircuit_pair)):
+            shown = 0
             for item in walk(pair):
                 if item.status() not in match:
                     misses[kind] += 1
-                    if len(examples) < 5:
+                    if shown < 3:
+                        shown += 1
                         side = item.second() or item.first()
                         label = side.expanded_name() if hasattr(side, "expanded_name") else side.name
                         examples.append(f"{kind[:-1]} {label} in {name}")
-        if not sum(misses.values()):
-            misses["circuits"] += 1
-            examples.append(f"circuit {name}")
     if circuits == 0:
         raise CheckError(f"LVS report {lvsdb} compares no circuit")
     return misses, examples
