@@ -213,6 +213,7 @@ void Model::reset() {
 
   count_ = 0;
   bcid_ = 0;
+  previous_orbit_ = config_.orbit_length;
   l1id_ = 0;
   seen_bc0_ = false;
   cal_previous_ = false;
@@ -387,7 +388,10 @@ void Model::accept(int type, int age) {
 
   ExpectedFrame expected;
   expected.frame.l1id = l1id_;
-  expected.frame.bcid = modulo(static_cast<int64_t>(bcid_) - age, config_.orbit_length);
+  // ORBIT_LENGTH just lowered to this BCID or below
+  int orbit = config_.orbit_length;
+  expected.frame.bcid = bcid_ >= orbit ? bcid_ - age % orbit
+                                       : modulo(static_cast<int64_t>(bcid_) - age, orbit);
   expected.frame.trigger_type = type;
   expected.frame.tag = modulo(trigger, kTagModulus);
   expected.frame.before = config_.before;
@@ -434,8 +438,9 @@ void Model::crossing(const CrossingInput& in) {
   bool ec0 = command == Command::kEc0 || command == Command::kBc0Ec0;
   bool cal = command == Command::kCal;
 
-  // bunch counter
-  int orbit = config_.orbit_length;
+  // bunch counter, judged by the previous crossing's ORBIT_LENGTH
+  int orbit = previous_orbit_;
+  previous_orbit_ = config_.orbit_length;
   int previous = bcid_;
   if (bc0) {
     if (seen_bc0_ && previous != orbit - 1) {

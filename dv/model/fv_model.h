@@ -152,6 +152,7 @@ class Model {
 
   uint64_t count_ = 0;
   int bcid_ = 0;
+  int previous_orbit_ = 3564;  // ORBIT_LENGTH of the crossing before, for the wrap and BC0
   int l1id_ = 0;
   bool seen_bc0_ = false;
   bool cal_previous_ = false;

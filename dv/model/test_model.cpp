@@ -374,9 +374,16 @@ void test_bcid() {
   model.write_register(reg::kOrbitLength, 3564);
   idle_until(model, 150);
   check_equal(model.bcid_now(), 99, "bcid before orbit change");
+  // The crossing judged with the lowered orbit still counts on, and its header BCID counts the
+  // age back from BCID_now. The wrap comes in the crossing after it.
   model.write_register(reg::kOrbitLength, 50);
-  model.crossing(CrossingInput());
+  model.crossing(command_input(Command::kL1a));
+  check_equal(model.bcid_now(), 100, "bcid of the crossing that lowers the orbit");
+  check_equal(model.expected().back().frame.bcid, 100 - 16 % 50,
+              "header bcid as the orbit is lowered");
+  model.crossing(command_input(Command::kL1a));
   check_equal(model.bcid_now(), 0, "bcid past a shortened orbit returns to 0");
+  check_equal(model.expected().back().frame.bcid, 50 - 16, "header bcid after the wrap");
 }
 
 // WINDOWS

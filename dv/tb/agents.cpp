@@ -261,6 +261,7 @@ void I2cMaster::add_byte(int byte_number, uint8_t value) {
     add(1, level, 2);
   }
   add(0, level_, 1);
+  steps_.back().ended_byte = byte_number;
   add(0, 1, 1);
   add(1, 1, 2, Sample::kAck, byte_number);
 }
@@ -313,11 +314,14 @@ void I2cMaster::stop_now() {
   add_stop();
 }
 
-void I2cMaster::acknowledged(int byte_number) {
+// The chip takes a pair eight cycles after it first samples SCL low behind the last bit of the
+// low data byte, long before the master samples the acknowledge.
+void I2cMaster::byte_ended(int byte_number, uint64_t cycle) {
   Transfer& transfer = transfers_[current_];
-  if (transfer.read || byte_number < 4 || byte_number % 2 != 0) return;
+  if (transfer.read || transfer.expect_nack || byte_number < 4 || byte_number % 2 != 0) return;
   int pair = (byte_number - 3) / 2;
-  writes_.push_back({static_cast<uint16_t>(transfer.address + pair), transfer.data[pair]});
+  writes_.push_back(
+      {static_cast<uint16_t>(transfer.address + pair), transfer.data[pair], cycle + 8});
 }
 
 void I2cMaster::complete() {
@@ -332,7 +336,7 @@ void I2cMaster::complete() {
   current_ = -1;
 }
 
-void I2cMaster::drive(uint8_t& scl, uint8_t& sda) {
+void I2cMaster::drive(uint8_t& scl, uint8_t& sda, uint64_t cycle) {
   if (current_ < 0 && !queue_.empty()) {
     int number = queue_.front();
     queue_.pop_front();
@@ -345,6 +349,8 @@ void I2cMaster::drive(uint8_t& scl, uint8_t& sda) {
   }
   scl = steps_[step_].scl;
   sda = steps_[step_].sda;
+  if (step_cycle_ == 0 && steps_[step_].ended_byte >= 0)
+    byte_ended(steps_[step_].ended_byte, cycle);
 }
 
 void I2cMaster::advance(bool bus_sda) {
@@ -366,8 +372,6 @@ void I2cMaster::advance(bool bus_sda) {
       transfer.failed = true;
       transfer.error = "no acknowledge for byte " + std::to_string(step.byte);
       stop_now();
-    } else {
-      acknowledged(step.byte);
     }
   } else if (step.sample == Sample::kData) {
     int index = step.byte - 4;

@@ -127,6 +127,7 @@ class I2cMaster {
 
   struct RegisterWrite {
     uint16_t address, value;
+    uint64_t effect_cycle;  // the cycle in which the chip takes the write
   };
 
   void set_period(int cycles);
@@ -141,11 +142,11 @@ class I2cMaster {
   bool busy() const { return current_ >= 0 || !queue_.empty(); }
   const Transfer& result(int number) const { return transfers_.at(number); }
 
-  // lines for the coming edge, then the bus level of that cycle
-  void drive(uint8_t& scl, uint8_t& sda);
+  // lines for the given cycle, then the bus level of that cycle
+  void drive(uint8_t& scl, uint8_t& sda, uint64_t cycle);
   void advance(bool bus_sda);
 
-  // register writes completed since the last call
+  // register writes whose low data byte has ended since the last call
   std::vector<RegisterWrite> take_writes();
 
   void abort();  // chip reset: the bus goes free
@@ -158,6 +159,7 @@ class I2cMaster {
     Sample sample = Sample::kNone;
     int byte = -1;  // byte number of the transfer
     int bit = 0;
+    int ended_byte = -1;  // first SCL-low step after the last bit of this byte
   };
 
   void begin(int number);
@@ -168,7 +170,7 @@ class I2cMaster {
   void add_stop();
   void add_byte(int byte_number, uint8_t value);
   void add_read_byte(int byte_number, bool master_acks);
-  void acknowledged(int byte_number);
+  void byte_ended(int byte_number, uint64_t cycle);
   void stop_now();
   void complete();
 

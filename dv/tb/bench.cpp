@@ -28,6 +28,22 @@ void set_field(Words& words, int lsb, int width, uint32_t value) {
 
 int slot_spacing(int rate) { return rate == 0 ? 4 : rate == 1 ? 2 : 1; }
 
+// Cycle after the strobe cycle in which a crossing reads the register. The model takes a write
+// before the first crossing whose read comes in or after the cycle of the write.
+int read_offset(uint16_t address) {
+  switch (address) {
+    case fv::reg::kOrbitLength: return 1;
+    case fv::reg::kWindow:
+    case fv::reg::kLateBound: return 6;
+    case fv::reg::kClear: return 2;  // an event shows 4 cycles after its strobe cycle
+    default: break;
+  }
+  // o_inject follows the value of the cycle after the CAL, which the model reads one crossing on
+  if (address >= fv::reg::kInjectEnable && address < fv::reg::kInjectEnable + fv::kColumns)
+    return -1;
+  return 0;
+}
+
 std::string hex(uint16_t value) {
   char text[8];
   std::snprintf(text, sizeof text, "0x%04X", value);
@@ -138,13 +154,23 @@ void Bench::enter_reset() {
 // TIME
 
 void Bench::apply_writes() {
-  for (const I2cMaster::RegisterWrite& write : i2c.take_writes()) {
+  for (const I2cMaster::RegisterWrite& write : i2c.take_writes()) pending_writes_.push_back(write);
+
+  uint64_t strobe = cycle_ + 1;
+  std::vector<I2cMaster::RegisterWrite> later;
+  for (const I2cMaster::RegisterWrite& write : pending_writes_) {
+    if (static_cast<int64_t>(strobe) + read_offset(write.address) <
+        static_cast<int64_t>(write.effect_cycle)) {
+      later.push_back(write);
+      continue;
+    }
     if (write.address == fv::reg::kLinkRate) {
       previous_rate_ = model.read_register(fv::reg::kLinkRate);
-      rate_written_cycle_ = cycle_;
+      rate_written_cycle_ = write.effect_cycle;
     }
     model.write_register(write.address, write.value);
   }
+  pending_writes_.swap(later);
 }
 
 void Bench::step() {
@@ -180,6 +206,7 @@ void Bench::step() {
     }
   } else {
     i2c.take_writes();
+    pending_writes_.clear();
     if (reset_noise_) in = front_end.noise();
   }
 
@@ -255,7 +282,7 @@ void Bench::edge(bool strobe, uint8_t rst_n) {
   top_->i_rst_n = rst_n;
 
   uint8_t scl = 1, sda = 1;
-  i2c.drive(scl, sda);
+  i2c.drive(scl, sda, cycle_ + 1);
   bool bus = sda && !top_->o_sda_oe;
   top_->i_scl = scl;
   top_->i_sda = bus;

@@ -152,6 +152,7 @@ class Bench {
   bool slot_gap_reported_ = false;
   int frame_spacing_ = 0;
   bool spacing_reported_ = false;
+  std::vector<I2cMaster::RegisterWrite> pending_writes_;  // taken by the chip, not yet by the model
   uint64_t rate_written_cycle_ = 0;
   int previous_rate_ = 2;
 
