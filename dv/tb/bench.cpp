@@ -201,7 +201,7 @@ void Bench::step() {
     strobe_cycles_.push_back(cycle_ + 1);
     if (fv::decode_command(in.command).command == fv::Command::kLinkReset) {
       ++link_resets_;
-      parser.expect_burst();
+      parser.expect_burst(cycle_ + 1);
       checker.link_reset_sent(number);
     }
   } else {

@@ -29,23 +29,30 @@ void LinkParser::reset() {
   current_ = LinkFrame();
   positional_.clear();
   sync_run_ = 0;
+  sync_cycles_.clear();
   idle_run_ = 0;
   idle_run_reported_ = false;
-  bursts_expected_ = 1;
+  resets_.assign(1, 0);
   startup_ = true;
 }
 
-void LinkParser::expect_burst() { ++bursts_expected_; }
+void LinkParser::expect_burst(uint64_t cycle) { resets_.push_back(cycle); }
 
 void LinkParser::finish() {
   if (sync_run_ > 0) end_sync_run();
   if (pending_) deliver();
   if (state_ != State::kOutside) error("frame still open at the end of the test");
-  if (bursts_expected_ > 0)
-    error(std::to_string(bursts_expected_) + " sync burst(s) expected but not seen");
+  if (!resets_.empty())
+    error(std::to_string(resets_.size()) + " sync burst(s) expected but not seen");
 }
 
 void LinkParser::word(uint16_t value, uint64_t cycle) {
+  take_word(value, cycle);
+  recent_cycles_[1] = recent_cycles_[0];
+  recent_cycles_[0] = cycle;
+}
+
+void LinkParser::take_word(uint16_t value, uint64_t cycle) {
   // a completed frame with a bad CRC is held for one word to tell a cut from a CRC error
   if (pending_) {
     if (value == fv::kSyncWord) {
@@ -127,12 +134,20 @@ void LinkParser::cut(uint64_t cycle, int positional_syncs) {
   idle_before_sync_ = 0;
   idle_run_ = 0;
   sync_run_ = positional_syncs + 1;
+  sync_cycles_.clear();
+  for (int index = positional_syncs; index > 0; --index)
+    sync_cycles_.push_back(recent_cycles_[index - 1]);
+  sync_cycles_.push_back(cycle);
 }
 
 void LinkParser::outside(uint16_t value, uint64_t cycle) {
   if (value == fv::kSyncWord) {
-    if (sync_run_ == 0) idle_before_sync_ = idle_run_;
+    if (sync_run_ == 0) {
+      idle_before_sync_ = idle_run_;
+      sync_cycles_.clear();
+    }
     ++sync_run_;
+    sync_cycles_.push_back(cycle);
     idle_run_ = 0;
     idle_run_reported_ = false;
     return;
@@ -178,20 +193,39 @@ void LinkParser::end_sync_run() {
     ++periodic_syncs;
     return;
   }
-  // A periodic sync may fall just before a burst; a link reset during a burst restarts it.
-  if (idle_before_sync_ == kMaxIdleRun && length == kBurstLength + 1) length = kBurstLength;
-  if (bursts_expected_ == 0) {
+  // A periodic sync may fall just before a burst.
+  size_t first = 0;
+  if (idle_before_sync_ == kMaxIdleRun && length == kBurstLength + 1) {
+    length = kBurstLength;
+    first = 1;
+  }
+  uint64_t start = sync_cycles_.size() > first ? sync_cycles_[first] : 0;
+
+  // A link reset sampled before the first sync word of a burst is absorbed by it. One sampled
+  // later restarts the burst, so 16 sync words follow it, or else it falls after the burst and
+  // waits for the next one.
+  int covered = 0;
+  std::deque<uint64_t> waiting;
+  for (uint64_t reset : resets_) {
+    int after = 0;
+    for (uint64_t cycle : sync_cycles_) after += cycle > reset;
+    if (reset < start || after >= kBurstLength)
+      ++covered;
+    else
+      waiting.push_back(reset);
+  }
+  bool caused = !resets_.empty() && resets_.front() < start;
+  resets_.swap(waiting);
+  if (!caused) {
     error("sync burst of " + std::to_string(length) + " words without reset or link reset");
     return;
   }
-  int restarts = (length + kBurstLength - 1) / kBurstLength;
-  if (length < kBurstLength || (length > kBurstLength && bursts_expected_ < 2) ||
-      length > kBurstLength * bursts_expected_) {
-    error("sync burst of " + std::to_string(length) + " words, " +
-          std::to_string(bursts_expected_) + " link reset(s) outstanding");
+  if (length < kBurstLength || (length > kBurstLength && covered < 2) ||
+      length > kBurstLength * covered) {
+    error("sync burst of " + std::to_string(length) + " words, " + std::to_string(covered) +
+          " link reset(s) before it or in it");
   }
   ++bursts;
-  bursts_expected_ -= std::min(bursts_expected_, std::max(1, restarts));
 }
 
 void LinkParser::start_frame(uint16_t value, uint64_t cycle) {

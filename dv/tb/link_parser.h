@@ -1,6 +1,7 @@
 #pragma once
 
 #include <cstdint>
+#include <deque>
 #include <functional>
 #include <string>
 #include <vector>
@@ -37,12 +38,12 @@ class LinkParser {
   std::function<void(const std::string&)> on_error;
 
   void reset();         // chip reset: drop any open frame, the start-up burst comes next
-  void expect_burst();  // a link reset was sent
+  void expect_burst(uint64_t cycle);  // a link reset was sampled in this cycle
   void word(uint16_t value, uint64_t cycle);
   void finish();        // end of a test: nothing open, no burst outstanding
 
   bool in_frame() const { return state_ != State::kOutside || pending_; }
-  int bursts_expected() const { return bursts_expected_; }
+  int bursts_expected() const { return static_cast<int>(resets_.size()); }
 
   uint64_t frames = 0;
   uint64_t cut_frames = 0;
@@ -56,6 +57,7 @@ class LinkParser {
  private:
   enum class State { kOutside, kHeader, kBody, kHit, kTrailer };
 
+  void take_word(uint16_t value, uint64_t cycle);
   void outside(uint16_t value, uint64_t cycle);
   void end_sync_run();
   void start_frame(uint16_t value, uint64_t cycle);
@@ -72,9 +74,11 @@ class LinkParser {
   bool pending_ = false;          // trailer done, CRC failed, trailing data looked like sync
 
   int sync_run_ = 0;
+  std::vector<uint64_t> sync_cycles_;  // words of the current sync run
+  uint64_t recent_cycles_[2] = {0, 0};  // the two words before the current one
   int idle_run_ = 0;
   int idle_before_sync_ = 0;
-  int bursts_expected_ = 0;
+  std::deque<uint64_t> resets_;  // link resets without their burst yet, 0 for the chip reset
   bool startup_ = false;
   bool idle_run_reported_ = false;
 };
