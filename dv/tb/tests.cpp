@@ -115,10 +115,29 @@ void random_1pct(Bench& bench) {
   require_frames(bench, 100);
 }
 
+// The draw at 320 Mb/s goes on until 100 L1As have been sent, so every seed asks for the same
+// number of frames.
 void random_2pct(Bench& bench) {
+  constexpr uint64_t kFrames = 100;
   ChipSetup setup;
-  random_traffic(bench, 0.02, setup, 3000);
-  require_frames(bench, 100);
+  begin(bench, setup);
+  bench.front_end.set_occupancy(0.02);
+  uint64_t first = first_l1a(bench, setup);
+  for (int rate : {2, 1, 0}) {
+    switch_rate(bench, rate);
+    uint64_t l1as = bench.commands.l1as();
+    bench.commands.set_l1a_rate(kOneMegahertz * kRateScale[rate],
+                                std::max(first, bench.crossing()));
+    bench.start_measurement();
+    bench.run(3000);
+    while (rate == 0 && bench.commands.l1as() < kFrames) bench.step();
+    bench.stop_measurement();
+    bench.commands.set_l1a_rate(0.0);
+    std::printf("  %s Mb/s: %" PRIu64 " L1As, busy %.4f%%\n", kRateName[rate],
+                bench.commands.l1as() - l1as, 100.0 * bench.busy_fraction());
+  }
+  bench.finish();
+  require_frames(bench, kFrames);
 }
 
 // WINDOWS
