@@ -2,15 +2,23 @@ Known issues
 ============
 
 Each entry is one line and its reason. A top-level test that fails stays in the suite and is listed
-in ``dv/tb/known_failures.txt``, which the top-level runner reports without failing CI. No test
-fails at present, so that file does not exist.
+in ``dv/tb/known_failures.txt``, which the top-level runner reports without failing CI. A name of
+the form ``TEST/SEED`` there matches only a run of the seed sweep (``make -f dv/tb/top.mk soak``).
 
 Missed targets
 --------------
 
-No target of the requirements is missed in the figures that ``make test``, ``make synth`` and
-``make coverage`` measure (see the README). The timing margin after layout rests on an estimate,
-because the top level has not been laid out (see below).
+* Busy fraction. In the target run of the default suite (seed 107) busy is asserted 0.000% of the
+  time, under the 0.1% of the requirements. Over 50 seeds of the same run the mean is 0.032%, but
+  4 seeds exceed 0.1% (seeds 20, 26, 35 and 44, worst 0.439% at seed 35). In each, a burst of
+  L1As (27 in 500 crossings against 12.5 on average at seed 20) keeps the link about 93% full,
+  the frames still to be sent hold their hits in the rings, and the ring threshold raises busy.
+  The test ``target_busy_seed20`` keeps this case in the default suite as a known failure.
+* Physical checks of the unit layouts (``make pnr-physical``). The global density rules of Metal2
+  to Metal5 (``Mn.j``, 35% of the die) fail in every unit checked, even after the PDK's metal fill
+  (13% to 27%), because the fill cannot enter the narrow gaps between routes. These rules apply to
+  the whole chip and can only be judged on an assembled top level. The details are in the
+  physical verification part of ``syn/layout/README.rst``.
 
 Weaknesses
 ----------
@@ -34,12 +42,51 @@ Weaknesses
 * The on-time limit per quadrant and crossing is ``2 (L + 1)`` hits (18 at ``L = 8``), lower than
   the ``2 (D + L + 1)`` of the plan, because the first ring write of a crossing's hits comes ``D``
   crossings after it. The specification states ``2 (L + 1)``.
-* The run flags (``fv_run_flag``) have no reset, like the reset chains that feed them. The unit
-  testbenches start them low, as after a reset pin held low before the first clock edge, so that
-  the four-state runs see known write enables from that edge on.
+* The run flags (``fv_run_flag``) have no reset, like the reset chains that feed them. They are
+  known from the third edge with ``i_rst_n`` low, and the reset-from-X run (``make gate-reset``)
+  shows every output known from then on. The unit testbenches start them low, as after a reset pin
+  held low before the first clock edge.
 * The synthesis script aims at 92% of the period. At the default aim of the full period the
   layout estimate keeps only about 0.1 ns to spare, because synthesis trades any spare time for
   area, and each RTL path fix moved the latest path to another unit at the same margin.
+* The model excuses a lost second hit only within 8 crossings of the pixel's previous hit, while
+  the specification says only that the column readout serves a pixel within 16 reads of its
+  column. With the column held by backpressure a hit can wait longer, and 4 of 561 runs of the
+  seed sweep lost a second hit 9 crossings after the first (``late_first_crossing`` seeds 5, 7
+  and 12, ``target`` seed 34). The lost-hit counters count it, and the frame has no flag for it.
+  The specification should give the bound in crossings.
+* A CLEAR of the lost-hit and late-hit counters does not clear the counts that
+  ``fv_count_spreader`` still has to add (at most 15 are added per cycle). After a burst of losses
+  right before a CLEAR, COUNTER[21] can read a nonzero value while every ``LOST_COUNT`` reads 0.
+  The specification states this.
+* A trigger accepted in the crossing in which ``ORBIT_LENGTH`` is lowered to the current BCID or
+  below gets the header BCID ``BCID_now - (age(T) mod ORBIT_LENGTH)``, which can be at or above the
+  new length. The specification states this.
+* ``WINDOW`` and ``L_search`` are taken six cycles after the accepting strobe cycle, ``LATENCY`` at
+  the strobe, so a write that lands in between gives one trigger the new window and the old
+  latency. The specification states this.
+* A strobe that comes one cycle late is counted twice as a strobe error, and the command word and
+  hits of that crossing are taken from the cycle without strobe.
+* The I2C filters take the line levels sampled at the edge that ends reset as their starting state
+  without filtering them, so a spike on exactly that edge becomes the starting level.
+* The upset tests cannot run on the synthesized netlist, because they find their targets by the
+  RTL's array names, which synthesis turns into separate flip-flops. The netlist runs only the
+  smoke test (``make gate-smoke``).
+* Verilator reads an assertion's disable term after the edge, so an attempt from the last reset
+  cycle is checked only in the four-state simulator. The timing and collector unit testbenches
+  release reset at the edge in both strobe phases for this reason.
+* A probe fault in the trigger FIFO (a sweep write-back without the occupancy check at write time)
+  is not caught by the matcher testbench, because no test pops an entry that needs repair between
+  the sweep's check and its write-back. It is not a row of the mutant table.
+* The top-level harness drives a regular strobe and complete I2C byte pairs, so strobe errors, an
+  incomplete register pair and a START or STOP inside a byte are tested only in the unit
+  testbenches.
+* The model and the harness are inexact in places no current test reaches. The model clears
+  every counter at a CLEAR as if its events showed four cycles after their strobe, while
+  COUNTER[26] shows them nine cycles after. It judges a crossing's self-trigger count in the
+  crossing itself rather than two cycles after its strobe, so it can be one crossing off across a
+  ``TRIGGER_SOURCE`` or ``SELF_THRESHOLD`` write. The link check accepts any word spacing while an
+  I2C transfer is in progress.
 
 Coverage holes
 --------------
@@ -60,8 +107,13 @@ Not built or not run yet
 
 * ``make pnr`` lays out seven units alone (configuration, timing, event builder, trigger matcher,
   ring manager, quadrant collector, column readout) from one config and SDC. The top level is not
-  laid out, so paths between units are only budgeted by the port delays. No LVS has been run, and
-  the DRC of the layout kit has been run on the timing unit only, which fails only the metal
-  density and fill rules because the units carry no fill.
-* The gate-level checks of a release (the synthesized netlist in the top-level smoke test, and the
-  netlist started from X in the four-state simulator) have not been built.
+  laid out, so paths between units are only budgeted by the port delays.
+* ``make pnr-physical`` has checked four units. The LVS of the timing and configuration units
+  matches. The LVS of the ring manager and the quadrant collector gives no verdict, because cells
+  inside the PDK's SRAM macros do not match the PDK's CDL of the macro
+  (``RSC_IHPSG13_CDLYX1_DUMMY``, ``RSC_IHPSG13_WLDRVX8``), and the quadrant collector's macro has
+  eight Metal1 pin shapes 1 nm off grid. The ring manager's DRC and the DRC and LVS of the event
+  builder, the trigger matcher and the column readout have not been run. The extra rules of the
+  DRC deck run on one core and took 41 minutes for the configuration unit.
+* The default seed sweep (``make -f dv/tb/top.mk soak``) has not been run end to end. Its tests
+  were run over 12 to 50 seeds each, 561 runs in all.
