@@ -438,41 +438,20 @@ values from the register header, the specification or the transaction-level mode
 Results
 -------
 
-``make coverage`` writes its report to ``build/coverage/report.txt``. The last run gave the
-following figures.
+``make coverage`` writes its report to ``build/coverage/report.txt``. The last run, in a clean
+clone by ``.ci/run``, gave the following figures.
 
-=================  ====================  ========
-Quantity           Measured              Target
-=================  ====================  ========
-lines              99.62% (1,294/1,299)  90%
-branches           99.05% (519/524)      90%
-cover points hit   94 of 94              all
-wall time          390 s
-=================  ====================  ========
+=================  ======================  ========
+Quantity           Measured                Target
+=================  ======================  ========
+lines              100.00% (1,317/1,317)   90%
+branches           100.00% (531/531)       90%
+cover points hit   94 of 94                all
+wall time          501 s
+=================  ======================  ========
 
-All 11 runs passed, that is the ten unit testbenches and the default top-level suite of 38 tests.
-The wall time was measured on an 8-core machine while other jobs were running.
-
-The arms still missed are listed below with what would reach them.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 26 34 40
-
-   * - Place
-     - Arm
-     - What would reach it
-   * - ``fv_count_spreader``
-     - saturation of the backlog
-     - a collector test that keeps every column losing or discarding hits until the backlog
-       is full
-   * - ``fv_framer``, ``pace_reload``
-     - every ``case`` arm
-     - runs in every test but reads 0 (see below)
-   * - ``fv_trigger_bcid``, ``reduce``
-     - the arm that subtracts the divisor
-     - a trigger older than ``ORBIT_LENGTH`` runs it, but it reads 0 (see below)
-
-Verilator 5.052 places the counter of an arm after its statements, so an arm whose only statement
-is ``return`` reads 0 whether it runs or not. We keep such arms in the figures as missed rather
-than exclude them, because the rules above allow no exclusion for a tool limit.
+All 12 runs passed, that is the eleven unit testbenches and the default top-level suite of 56
+tests (one of them a known failure). The saturation of the count spreader's backlog is reached
+only by its own testbench (``tb_count_spreader``). Verilator 5.052 places the counter of an arm
+after its statements, so an arm whose only statement is ``return`` reads 0 whether it runs or not.
+Functions with several arms therefore assign a result in each arm and return it once.
