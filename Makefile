@@ -194,9 +194,8 @@ include dv/formal/formal.mk
 
 # GATE-LEVEL RESET
 # The synthesized netlist and the RTL start from X and must leave reset with every control output
-# known, first with the I2C bus idle and then while every register is read back. Synthesis runs
-# again first when a source is newer than the netlist. A run passes only with exit status 0 and
-# the testbench's own pass line.
+# known, first with the I2C bus idle and then while every register is read back. A run passes
+# only with exit status 0 and the testbench's own pass line.
 include tools/gate.mk
 GATE_RESET := $(BUILD)/gate/reset
 GATE_RESET_RESULTS := $(addprefix $(GATE_RESET)/,netlist.result rtl.result \
@@ -210,6 +209,11 @@ GATE_NETLIST_RUN = \
   $(call gate_sim_command,$(GATE_NETLIST),$(GATE_TB),$(GATE_TB_TOP),$(SIM4_SEED),$(1))
 GATE_RTL_RUN = $(call rtl_x_sim_command,$(SIM_LIST),$(GATE_TB),$(GATE_TB_TOP),$(SIM4_SEED),$(1))
 
+# Both gate-level checks take this netlist. A missing one, or one older than the RTL, the
+# constraints or the synthesis script, is synthesized again.
+$(BUILD)/synth/$(TOP).v: $(wildcard rtl/*.f rtl/*.sv rtl/*/*.sv) $(SDC) tools/synth.tcl
+	$(MAKE) synth
+
 define gate_reset_run
 status=0; timeout $(GATE_TIMEOUT) $(2) > $(@D)/$(3).log 2>&1 || status=$$?; \
 if [ $$status -eq 124 ]; then echo "TIMEOUT $(1) (after $(GATE_TIMEOUT) s, see $(@D)/$(3).log)"; \
@@ -221,9 +225,7 @@ grep -E '^(PASS reset from X|registers after reset|[0-9]+ passed, [0-9]+ failed)
 endef
 
 .PHONY: gate-reset
-gate-reset: tools-present
-	@newer=$$(find rtl $(SDC) tools/synth.tcl -newer $(GATE_NETLIST) -type f 2> /dev/null || true); \
-	if [ ! -f $(GATE_NETLIST) ] || [ -n "$$newer" ]; then $(MAKE) synth; fi
+gate-reset: tools-present $(GATE_NETLIST)
 	@rm -f $(GATE_RESET_RESULTS)
 	@$(MAKE) $(GATE_RESET_RESULTS)
 	@cat $(GATE_RESET_RESULTS)

@@ -1,4 +1,3 @@
-GATE_NETLIST ?= $(BUILD)/synth/$(TOP).v
 GATE_SMOKE_DIR ?= $(BUILD)/gate/smoke
 GATE_SMOKE_TIMEOUT ?= 900
 GATE_SMOKE_BINARY := $(GATE_SMOKE_DIR)/Vfv_roc_top
@@ -12,11 +11,6 @@ GATE_VFLAGS := --cc --exe --build --no-timing --vpi --top-module fv_roc_top \
   -o Vfv_roc_top --build-jobs $(TOP_JOBS) \
   -CFLAGS "$(TOP_MODEL_OPT) -std=c++17 -I$(CURDIR)/dv/model -I$(CURDIR)/dv/tb" \
   -MAKEFLAGS "OPT_FAST=-O2 OPT_SLOW=-O1 OPT_GLOBAL=-O1 OBJCACHE=$(TOP_OBJCACHE)"
-
-# NETLIST
-# A missing netlist, or one older than the RTL or the constraints, is synthesized again.
-$(BUILD)/synth/$(TOP).v: $(SYNTH_LIST) $(filter %.sv,$(shell cat $(SYNTH_LIST))) $(SDC)
-	$(MAKE) synth
 
 # BUILD AND RUN
 $(GATE_SMOKE_BINARY): $(GATE_NETLIST) $(TOP_CPP) $(wildcard dv/tb/*.h dv/model/*.h) \
