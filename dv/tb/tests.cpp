@@ -11,7 +11,6 @@ namespace tb {
 
 namespace {
 
-constexpr double kOneMegahertz = 1.0 / 40.0;          // L1A probability per crossing
 constexpr double kRateScale[3] = {0.25, 0.5, 1.0};     // link capacity against 1,280 Mb/s
 constexpr const char* kRateName[3] = {"320", "640", "1280"};
 

@@ -9,6 +9,8 @@
 
 namespace tb {
 
+constexpr double kOneMegahertz = 1.0 / 40.0;  // L1A probability per crossing
+
 struct TestCase {
   std::string name;
   uint64_t seed;

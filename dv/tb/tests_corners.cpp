@@ -6,16 +6,16 @@
 #include <string>
 #include <vector>
 
+#include "../../sw/fv_roc_regs.h"
 #include "tests.h"
 
 namespace tb {
 
 namespace {
 
-constexpr double kOneMegahertz = 1.0 / 40.0;  // L1A probability per crossing
-constexpr int kDroppedHitCounter = 19;
-constexpr int kLateHitCounter = 20;
-constexpr int kExpiredCounter = 24;
+constexpr int kDroppedHitCounter = FV_ROC_COUNT_DROPPED_HITS;
+constexpr int kLateHitCounter = FV_ROC_COUNT_LATE_HITS;
+constexpr int kExpiredCounter = FV_ROC_COUNT_EXPIRED_TRIGGERS;
 constexpr int kQuadrantPixels = 64;
 constexpr int kBurstWords = 16;
 constexpr int kLossBits = fv::kStatusDropped | fv::kStatusLate;

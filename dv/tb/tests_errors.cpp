@@ -14,7 +14,6 @@ namespace {
 using Array = UpsetInjector::Array;
 using Snapshot = std::vector<std::vector<uint64_t>>;
 
-constexpr double kOneMegahertz = 1.0 / 40.0;  // L1A probability per crossing
 
 // Random traffic loses the odd hit as late, which the frames of its windows carry.
 constexpr int kTrafficStatus = fv::kStatusLate | 0xF000;

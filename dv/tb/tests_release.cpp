@@ -9,16 +9,16 @@
 #include <vector>
 
 #include "../../sw/fv_roc_regs.h"
+#include "tests.h"
 
 namespace tb {
 
 namespace {
 
-constexpr double kOneMegahertz = 1.0 / 40.0;  // L1A probability per crossing
-constexpr int kLostHitCounter = 21;
-constexpr int kLateHitCounter = 20;
-constexpr int kCommandErrorCounter = 9;
-constexpr int kIgnoredCounter = 22;
+constexpr int kLostHitCounter = FV_ROC_COUNT_LOST_HITS;
+constexpr int kLateHitCounter = FV_ROC_COUNT_LATE_HITS;
+constexpr int kCommandErrorCounter = FV_ROC_COUNT_COMMAND_ERROR;
+constexpr int kIgnoredCounter = FV_ROC_COUNT_IGNORED_L1A;
 constexpr int kRetention = 480 + 1 + 1 + 8 + fv::kReadoutDelay + 2;  // R at the reset setup
 
 // HELPERS

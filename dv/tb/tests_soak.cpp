@@ -2,6 +2,8 @@
 
 #include "tests_soak.h"
 
+#include "tests.h"
+
 #include <algorithm>
 #include <cinttypes>
 #include <cstdio>
@@ -10,7 +12,6 @@ namespace tb {
 
 namespace {
 
-constexpr double kOneMegahertz = 1.0 / 40.0;  // L1A probability per crossing
 
 struct BusyEpisode {
   uint64_t first = 0;  // crossing
