@@ -8,6 +8,8 @@ SRAM_MODELS := $(PDK_ROOT)/ihp-sg13g2/libs.ref/sg13g2_sram/verilog
 MACRO_MODELS := \
   $(SRAM_MODELS)/RM_IHPSG13_1P_512x64_c2_bm_bist.v \
   $(SRAM_MODELS)/RM_IHPSG13_1P_1024x16_c2_bm_bist.v \
+  $(SRAM_MODELS)/RM_IHPSG13_1P_1024x64_c2_bm_bist.v \
+  $(SRAM_MODELS)/RM_IHPSG13_1P_256x64_c2_bm_bist.v \
   $(SRAM_MODELS)/RM_IHPSG13_1P_core_behavioral_bm_bist.v
 
 # ELABORATION
