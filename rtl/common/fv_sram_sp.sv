@@ -14,9 +14,11 @@ module fv_sram_sp #(
 
   localparam bit RING_BANK = (DEPTH == 512) && (WIDTH == 64);
   localparam bit INDEX_BANK = (DEPTH == 1024) && (WIDTH == 16);
+  localparam bit STORE_BANK = (DEPTH == 1024) && (WIDTH == 64);
+  localparam bit TABLE_BANK = (DEPTH == 256) && (WIDTH == 64);
 
   // SIZE CHECK
-  if (!RING_BANK && !INDEX_BANK) begin : g_size_error
+  if (!RING_BANK && !INDEX_BANK && !STORE_BANK && !TABLE_BANK) begin : g_size_error
     $fatal(1, "fv_sram_sp: no macro of %0d x %0d", DEPTH, WIDTH);
   end
 
@@ -54,6 +56,46 @@ module fv_sram_sp #(
     );
   end else if (INDEX_BANK) begin : g_index_bank
     RM_IHPSG13_1P_1024x16_c2_bm_bist u_macro (
+        .A_CLK      (i_clk),
+        .A_MEN      (memory_enable),
+        .A_WEN      (write_enable),
+        .A_REN      (read_enable),
+        .A_ADDR     (i_address),
+        .A_DIN      (i_wdata),
+        .A_DLY      (1'b1),
+        .A_DOUT     (o_rdata),
+        .A_BM       ({WIDTH{1'b1}}),
+        .A_BIST_CLK (1'b0),
+        .A_BIST_EN  (1'b0),
+        .A_BIST_MEN (1'b0),
+        .A_BIST_WEN (1'b0),
+        .A_BIST_REN (1'b0),
+        .A_BIST_ADDR('0),
+        .A_BIST_DIN ('0),
+        .A_BIST_BM  ('0)
+    );
+  end else if (STORE_BANK) begin : g_store_bank
+    RM_IHPSG13_1P_1024x64_c2_bm_bist u_macro (
+        .A_CLK      (i_clk),
+        .A_MEN      (memory_enable),
+        .A_WEN      (write_enable),
+        .A_REN      (read_enable),
+        .A_ADDR     (i_address),
+        .A_DIN      (i_wdata),
+        .A_DLY      (1'b1),
+        .A_DOUT     (o_rdata),
+        .A_BM       ({WIDTH{1'b1}}),
+        .A_BIST_CLK (1'b0),
+        .A_BIST_EN  (1'b0),
+        .A_BIST_MEN (1'b0),
+        .A_BIST_WEN (1'b0),
+        .A_BIST_REN (1'b0),
+        .A_BIST_ADDR('0),
+        .A_BIST_DIN ('0),
+        .A_BIST_BM  ('0)
+    );
+  end else if (TABLE_BANK) begin : g_table_bank
+    RM_IHPSG13_1P_256x64_c2_bm_bist u_macro (
         .A_CLK      (i_clk),
         .A_MEN      (memory_enable),
         .A_WEN      (write_enable),
