@@ -2,7 +2,9 @@
 module fv_i2c_target
   import fv_pkg::*;
   import fv_config_pkg::*;
-(
+#(
+    parameter logic [3:0] DEVICE_BASE = DEVICE_ADDRESS_BASE  // upper bits of the 7-bit address
+) (
     input  logic                  i_clk,
     input  logic                  i_rst_n,
     input  logic [TMR_COPIES-1:0] i_rst_tmr_n,
@@ -122,7 +124,7 @@ module fv_i2c_target
   logic [           2:0] bit_select;
   logic                  transmit_bit;
 
-  assign address_match = receive_r[BYTE_W-1:1] == {DEVICE_ADDRESS_BASE, pins[4:2]};
+  assign address_match = receive_r[BYTE_W-1:1] == {DEVICE_BASE, pins[4:2]};
 
   // bit_count rises seen so far pick the next bit, MSB first
   assign bit_select = 3'(BYTE_W - 1) - state_r.bit_count[2:0];
