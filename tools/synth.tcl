@@ -7,7 +7,10 @@ file mkdir $output_dir
 
 set pdk $::env(PDK_ROOT)/ihp-sg13g2/libs.ref
 set corner slow_1p08V_125C
-set macros {RM_IHPSG13_1P_512x64_c2_bm_bist RM_IHPSG13_1P_1024x16_c2_bm_bist}
+set macros {
+  RM_IHPSG13_1P_512x64_c2_bm_bist RM_IHPSG13_1P_1024x16_c2_bm_bist
+  RM_IHPSG13_1P_1024x64_c2_bm_bist RM_IHPSG13_1P_256x64_c2_bm_bist
+}
 
 # FILE LIST
 # Paths count from the repository root, and -f nests another list.
