@@ -16,6 +16,8 @@ libraries=(
   "$cells/sg13g2_stdcell/lib/sg13g2_stdcell_$corner.lib"
   "$cells/sg13g2_sram/lib/RM_IHPSG13_1P_512x64_c2_bm_bist_$corner.lib"
   "$cells/sg13g2_sram/lib/RM_IHPSG13_1P_1024x16_c2_bm_bist_$corner.lib"
+  "$cells/sg13g2_sram/lib/RM_IHPSG13_1P_1024x64_c2_bm_bist_$corner.lib"
+  "$cells/sg13g2_sram/lib/RM_IHPSG13_1P_256x64_c2_bm_bist_$corner.lib"
 )
 
 # eqcheck takes its inputs one folder below the folder it runs in, and no symbolic links.
