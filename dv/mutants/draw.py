@@ -84,11 +84,13 @@ OPERATORS = [
 ]
 
 
-# Candidates: unit and common RTL, without packages, the top level and the SRAM simulation model.
-# Comments, declarations and assertion sections are skipped as well.
-def rtl_files():
+# Candidates: unit and common RTL of the chosen folders, without packages, the top level and the
+# SRAM simulation model. Comments, declarations and assertion sections are skipped as well.
+def rtl_files(folders):
     files = []
     for path in sorted((ROOT / "rtl").glob("*/*.sv")):
+        if path.parent.name not in folders:
+            continue
         if path.name.endswith("_pkg.sv") or path.name == "fv_sram_model.sv":
             continue
         files.append(path)
@@ -148,14 +150,14 @@ def shuffle(items, tag, directory, count=None):
     return [line for line in result.stdout.splitlines() if line]
 
 
-def test_for(path, unit):
+def test_for(path, unit, default_test):
     relative = str(path.relative_to(ROOT))
     lists = sorted((ROOT / "dv" / "unit" / unit).glob("tb_*.f"))
     lists += sorted(p for p in (ROOT / "dv" / "unit").glob("*/tb_*.f") if p not in lists)
     for file_list in lists:
         if relative in file_list.read_text().split():
             return f"unit/{file_list.parent.name}/{file_list.stem}/verilator"
-    return "-"
+    return default_test
 
 
 def read_table(table):
@@ -177,16 +179,25 @@ def main():
     parser.add_argument("--count", type=int, default=30, help="rows to add")
     parser.add_argument("--table", type=pathlib.Path, default=TABLE, help="table to extend")
     parser.add_argument("--seed", default="fairview-roc", help="names the random source")
+    parser.add_argument("--folders", nargs="+", help="folders of rtl/ to draw from "
+                        "(default: every folder but cluster, the readout chip's units)")
+    parser.add_argument("--prefix", default="D", help="first letter of the row names")
+    parser.add_argument("--default-test", default="-",
+                        help="test for a line that no unit testbench reads")
     arguments = parser.parse_args()
+
+    folders = arguments.folders or sorted(
+        path.name for path in (ROOT / "rtl").iterdir() if path.is_dir() and path.name != "cluster")
 
     table = arguments.table.resolve()
     rows = read_table(table)
     drawn = {(row["file"], row["line"]) for row in rows}
-    draw_number = len({row["id"].split("-")[0] for row in rows}) + 1
+    draw_number = len({row["id"].split("-")[0] for row in rows
+                       if row["id"].startswith(arguments.prefix)}) + 1
 
     pool = {"control": [], "data": []}
     details = {}
-    for path in rtl_files():
+    for path in rtl_files(folders):
         unit = path.parent.name
         for number, text, kind, applicable in candidates(path):
             relative = str(path.relative_to(ROOT))
@@ -198,7 +209,9 @@ def main():
 
     wanted_control = arguments.count // 2
     with tempfile.TemporaryDirectory() as directory:
-        tag = f"{arguments.seed}/draw{draw_number}"
+        # The readout chip's draws keep the tags they were drawn with.
+        draw_name = "draw" if arguments.prefix == "D" else arguments.prefix + "draw"
+        tag = f"{arguments.seed}/{draw_name}{draw_number}"
         control = shuffle(pool["control"], tag + "/control", directory, wanted_control)
         data = shuffle(pool["data"], tag + "/data", directory, arguments.count - len(control))
         if len(control) < wanted_control:
@@ -212,7 +225,7 @@ def main():
             code, _, comment = text.partition("//")
             new_text = apply(code) + ("//" + comment if comment else "")
             added.append({
-                "id": f"D{draw_number}-{index:02d}",
+                "id": f"{arguments.prefix}{draw_number}-{index:02d}",
                 "unit": unit,
                 "file": relative,
                 "line": str(number),
@@ -220,7 +233,7 @@ def main():
                 "operator": operator,
                 "old": text,
                 "new": new_text,
-                "test": test_for(path, unit),
+                "test": test_for(path, unit, arguments.default_test),
                 "waiver": "-",
             })
 
