@@ -10,9 +10,15 @@ include tools/flow.mk
 
 # DESIGN
 TOP ?= fv_roc_top
-TOPS ?= $(TOP)
+TOPS ?= fv_roc_top fv_cluster_top
 SYNTH_LIST := rtl/fv_roc.f
 SIM_LIST := rtl/fv_roc_sim.f
+
+# File lists of each top, for lint and elaboration
+SYNTH_LIST_fv_roc_top := rtl/fv_roc.f
+SIM_LIST_fv_roc_top := rtl/fv_roc_sim.f
+SYNTH_LIST_fv_cluster_top := rtl/fv_cluster.f
+SIM_LIST_fv_cluster_top := rtl/fv_cluster_sim.f
 SDC := syn/fv_roc.sdc
 LINT_WAIVERS := rtl/lint_waivers.vlt
 
@@ -51,26 +57,27 @@ tools-present:
 # Both builds are linted: simulation with the SRAM models, synthesis with the macros.
 lint: tools-present
 	@status=0; \
-	for top in $(TOPS); do \
-	  echo "lint $$top: simulation build"; \
-	  $(VERILATOR) --lint-only -Wall $(LINT_WAIVERS) -f $(SIM_LIST) --top-module $$top || status=1; \
-	  $(SLANG) -q -f $(SIM_LIST) --top $$top || status=1; \
-	  echo "lint $$top: synthesis build"; \
-	  $(VERILATOR) --lint-only -Wall -DSYNTHESIS -DFUNCTIONAL $(LINT_WAIVERS) \
-	    -f $(SYNTH_LIST) $(addprefix -v ,$(MACRO_MODELS)) --top-module $$top || status=1; \
-	  $(SLANG) -q -DSYNTHESIS -f $(SYNTH_LIST) $(addprefix -v ,$(MACRO_MODELS)) \
-	    --top $$top || status=1; \
-	done; \
+	$(foreach top,$(TOPS),$(call lint_top,$(top),$(SYNTH_LIST_$(top)),$(SIM_LIST_$(top)))) \
 	if [ $$status -ne 0 ]; then echo "lint failed: $(TOPS)"; exit 1; fi; \
 	echo "lint clean: $(TOPS)"
+
+# $(call lint_top,TOP,SYNTH_LIST,SIM_LIST): shell text that sets status on a finding
+define lint_top
+echo "lint $(1): simulation build"; \
+if [ -z "$(3)" ]; then echo "no file list for $(1)"; status=1; fi; \
+$(VERILATOR) --lint-only -Wall $(LINT_WAIVERS) -f $(3) --top-module $(1) || status=1; \
+$(SLANG) -q -f $(3) --top $(1) || status=1; \
+echo "lint $(1): synthesis build"; \
+$(VERILATOR) --lint-only -Wall -DSYNTHESIS -DFUNCTIONAL $(LINT_WAIVERS) \
+  -f $(2) $(addprefix -v ,$(MACRO_MODELS)) --top-module $(1) || status=1; \
+$(SLANG) -q -DSYNTHESIS -f $(2) $(addprefix -v ,$(MACRO_MODELS)) --top $(1) || status=1;
+endef
 
 # ELABORATION
 elab: tools-present
 	@status=0; \
-	for top in $(TOPS); do \
-	  echo "elab $$top"; \
-	  $(call elab_command,$$top,$(SYNTH_LIST)) || status=1; \
-	done; \
+	$(foreach top,$(TOPS),echo "elab $(top)"; \
+	  $(call elab_command,$(top),$(SYNTH_LIST_$(top))) || status=1;) \
 	if [ $$status -ne 0 ]; then echo "elab failed: $(TOPS)"; exit 1; fi; \
 	echo "elab clean: $(TOPS)"
 
@@ -78,6 +85,13 @@ elab: tools-present
 # Full-size synthesis at the slow corner. It fails if a copy of a triplicated register was joined.
 synth: tools-present
 	$(call synth_command,$(TOP),$(SYNTH_LIST),$(SDC),$(BUILD)/synth)
+
+# The cluster engine is synthesized alone, with the same script and checks.
+CLUSTER_TOP := fv_cluster_top
+CLUSTER_SDC := syn/fv_cluster.sdc
+.PHONY: synth-cluster
+synth-cluster: tools-present
+	$(call synth_command,$(CLUSTER_TOP),$(SYNTH_LIST_$(CLUSTER_TOP)),$(CLUSTER_SDC),$(BUILD)/synth_cluster)
 
 # The synthesized netlist is proved equal to the RTL.
 equiv: synth
@@ -115,6 +129,7 @@ TEST_RESULTS := \
 
 # The top-level testbench adds the result of its default suite.
 include dv/tb/top.mk
+include dv/cluster/model/model.mk
 include dv/coverage/coverage.mk
 
 # Result words: PASS, FAIL (the test failed), BUILD (it did not build), TIMEOUT.
