@@ -1,0 +1,5 @@
+rtl/fv_pkg.sv
+rtl/cluster/fv_cluster_pkg.sv
+rtl/common/fv_tmr_reg.sv
+rtl/cluster/fv_cam_bank.sv
+dv/unit/cluster/tb_cam_bank.sv
