@@ -81,6 +81,8 @@ While the clear has not reached an address, a read of it answers zero coefficien
 =========================  ====  ================  ==========================================
 Port (corrector)           Dir   Type              Meaning
 =========================  ====  ================  ==========================================
+``i_clk``, ``i_rst_n``,    in
+``i_rst_tmr_n``
 ``i_item_valid``           in    logic
 ``i_item``                 in    raw_item_t
 ``i_config``               in    cluster_config_t  ``cal_min``, ``cal_max``, ``bin_default``
@@ -89,8 +91,9 @@ Port (corrector)           Dir   Type              Meaning
 ``i_coef_data``            in    [48]              ``{c2, c1, c0}``, ``COEF_READ_LATENCY``
                                                    cycles after the read
 ``i_coef_error``           in    logic             the word was uncorrectable
-``o_item_valid``           out   logic
+``o_item_valid``           out   logic             every item, a fixed 15 cycles after it came in
 ``o_item``                 out   item_t
+``o_mismatch``             out   logic
 =========================  ====  ================  ==========================================
 
 =========================  ====  ================  ==========================================
@@ -138,7 +141,7 @@ Port                       Dir   Type               Meaning
 ``i_item``                 in    item_t
 ``o_tap_valid``            out   logic
 ``o_tap_kind``             out   item_kind_e
-``o_tap_hit``              out   hit_t
+``o_tap_hit``              out   corrected_hit_t
 ``o_tap_settings``         out   settings_t         with ``ITEM_START``
 ``i_read_valid``           in    logic              read request
 ``i_read_address``         in    [10]

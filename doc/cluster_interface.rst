@@ -145,7 +145,9 @@ write is applied. For a hit whose last word is taken within four cycles of the w
 may be used.
 
 ``w`` is 0 when correction is disabled for the event (``MODE`` bit 1 clear at its header), and when
-the pixel's coefficient word is uncorrectable, which also sets the hit's coefficient-error flag. A
+the pixel's coefficient word is uncorrectable, which also sets the hit's coefficient-error flag.
+With correction disabled the coefficient word is not read, so the coefficient-error flag stays
+clear. A
 single-bit error in the word is corrected and the corrected coefficients are used. The pixel
 address is ``column * 16 + row``.
 
@@ -309,10 +311,14 @@ to ``COEF_C2`` return the three registers. A table is therefore loaded by writin
 once and then ``COEF_C0``, ``COEF_C1`` and ``COEF_C2`` for each pixel, one I2C transfer per pixel,
 because the register address of a transfer would run on from ``COEF_C2`` to ``CLEAR``.
 
+A load or commit that arrives while the table is being cleared after reset is served once the
+clear is done. A load of an uncorrectable word returns its data bits as read.
+
 **Scrubbing.** The engine reads every coefficient word at least once every 2,048 cycles in cycles
 that hits leave free. A single-bit error is written back corrected, unless the word was written
-through I2C since it was read, and steps the coefficient single-error counter. An uncorrectable
-word steps the coefficient double-error counter at every visit.
+through I2C since it was read, and the coefficient single-error counter steps when the corrected
+word is written back. An uncorrectable word steps the coefficient double-error counter at every
+visit.
 
 **Sticky status bits** (``STATUS``): bit 0 input (an input error, word error or discarded frame),
 bit 1 loss (a dropped or truncated event or a run overflow), bit 2 overfull, bit 3 coefficient (a
@@ -334,8 +340,8 @@ n    Counter             Steps once per
 5    dropped             dropped event that was kept, whether it joined a run or not
 6    truncated           event with the truncated flag
 7    overfull            event sent as single hits for having more than 128 hits
-8    calibration         hit with the calibration-fallback flag that was stored
-     fallbacks
+8    calibration         hit with the calibration-fallback flag written to the store, also
+     fallbacks           when its frame is later cut
 9    coefficient single  single-bit error corrected by the scrubber
 10   coefficient double  uncorrectable coefficient word found by the scrubber
 11   CAM parity          hit that failed its parity check in the clusterer

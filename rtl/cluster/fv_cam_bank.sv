@@ -5,7 +5,7 @@ module fv_cam_bank (
     input  logic                    [                  fv_pkg::TMR_COPIES-1:0] i_rst_tmr_n,
     input  logic                                                               i_clear,
     input  logic                                                               i_insert,
-    input  fv_cluster_pkg::hit_t                                               i_hit,
+    input  fv_cluster_pkg::corrected_hit_t                                               i_hit,
     output logic                    [         fv_cluster_pkg::CAM_COUNT_W-1:0] o_count,
     input  logic                                                               i_start,
     input  logic                    [          fv_cluster_pkg::TIME_CUT_W-1:0] i_time_cut,

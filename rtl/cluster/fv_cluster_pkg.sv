@@ -113,7 +113,7 @@ package fv_cluster_pkg;
     logic signed [TIME_W-1:0] time_ps;
     logic [TOT_W-1:0]         tot;
     hit_flags_t               flags;
-  } hit_t;
+  } corrected_hit_t;
 
   // EVENT END
   typedef struct packed {
@@ -143,8 +143,8 @@ package fv_cluster_pkg;
   } raw_hit_item_t;
 
   typedef struct packed {
-    logic [ITEM_DATA_W-$bits(hit_t)-1:0] unused;
-    hit_t                                hit;
+    logic [ITEM_DATA_W-$bits(corrected_hit_t)-1:0] unused;
+    corrected_hit_t                                hit;
   } hit_item_t;
 
   typedef struct packed {
@@ -192,7 +192,7 @@ package fv_cluster_pkg;
 
   typedef struct packed {
     logic [1:0]              kind;  // word_kind_e
-    logic [STORE_BODY_W-1:0] body;  // header_t, hit_t or store_end_t in the low bits
+    logic [STORE_BODY_W-1:0] body;  // header_t, corrected_hit_t or store_end_t in the low bits
   } store_data_t;
 
   typedef struct packed {

@@ -31,7 +31,7 @@ module fv_cluster_reader
     input  logic            [        CAM_BANK_W-1:0]      i_grant_bank,
     output logic            [         CAM_BANKS-1:0]      o_free,
     output logic            [         CAM_BANKS-1:0]      o_insert,
-    output hit_t                                          o_insert_hit,
+    output corrected_hit_t                                          o_insert_hit,
     output logic            [         CAM_BANKS-1:0]      o_start,
     output logic            [        TIME_CUT_W-1:0]      o_time_cut,
     input  logic            [         CAM_BANKS-1:0]      i_record_valid,
@@ -342,7 +342,7 @@ module fv_cluster_reader
 
   // WORD FIELDS
   header_t         response_header;
-  hit_t            response_hit;
+  corrected_hit_t            response_hit;
   // verilator lint_off UNUSEDSIGNAL
   store_end_t      response_end;  // the hit count is checked by the receiver
   run_boundary_t   job_run;
@@ -350,7 +350,7 @@ module fv_cluster_reader
   // verilator lint_on UNUSEDSIGNAL
 
   assign response_header = response.data.body[$bits(header_t)-1:0];
-  assign response_hit = response.data.body[$bits(hit_t)-1:0];
+  assign response_hit = response.data.body[$bits(corrected_hit_t)-1:0];
   assign response_end = response.data.body[$bits(store_end_t)-1:0];
   assign job_run = job.entry.body.run_entry;
   assign job_event = job.entry.body.event_entry;

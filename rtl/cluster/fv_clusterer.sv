@@ -8,7 +8,7 @@ module fv_clusterer
     // store tap
     input  logic                                     i_tap_valid,
     input  item_kind_e                               i_tap_kind,
-    input  hit_t                                     i_tap_hit,
+    input  corrected_hit_t                                     i_tap_hit,
     // Only the mode of a START is used, the time cut comes back with the event-list entry.
     // verilator lint_off UNUSEDSIGNAL
     input  settings_t                                i_tap_settings,
@@ -115,7 +115,7 @@ module fv_clusterer
   logic         [CAM_BANK_W-1:0]      grant_bank;
   logic         [ CAM_BANKS-1:0]      reader_free;
   logic         [ CAM_BANKS-1:0]      reader_insert;
-  hit_t                               reader_hit;
+  corrected_hit_t                               reader_hit;
   logic         [ CAM_BANKS-1:0]      reader_start;
   logic         [TIME_CUT_W-1:0]      reader_time_cut;
   logic         [ CAM_BANKS-1:0]      record_valid;
@@ -300,7 +300,7 @@ module fv_clusterer
   );
 
   // BANK INPUT REGISTERS
-  hit_t [ CAM_BANKS-1:0] insert_hit_r;
+  corrected_hit_t [ CAM_BANKS-1:0] insert_hit_r;
   logic [TIME_CUT_W-1:0] time_cut_r;
 
   always_ff @(posedge i_clk) begin

@@ -8,7 +8,7 @@ module tb_cam_bank;
   import fv_cluster_pkg::*;
 
   // the readout chip's package has a hit type of its own
-  typedef fv_cluster_pkg::hit_t hit_t;
+  typedef fv_cluster_pkg::corrected_hit_t corrected_hit_t;
 
   localparam longint unsigned SEED = 64'h5EED_CA11_0000_0001;
   localparam int HALF_PERIOD = 5;
@@ -35,7 +35,7 @@ module tb_cam_bank;
   logic    [    TMR_COPIES-1:0] rst_tmr_n;
   logic                         clear;
   logic                         insert;
-  hit_t                         hit;
+  corrected_hit_t                         hit;
   logic    [   CAM_COUNT_W-1:0] count;
   logic                         start;
   logic    [    TIME_CUT_W-1:0] time_cut;
@@ -123,10 +123,10 @@ module tb_cam_bank;
     bit      shared;        // two claimed hits at one mask position
   } expected_t;
 
-  function automatic hit_t make_hit(input int column, input int row, input int offset,
+  function automatic corrected_hit_t make_hit(input int column, input int row, input int offset,
                                     input int time_ps, input int tot, input bit fallback,
                                     input bit coef_error);
-    hit_t value;
+    corrected_hit_t value;
     value.column             = COLUMN_W'(column);
     value.row                = ROW_W'(row);
     value.offset             = OFFSET_W'(offset);
@@ -137,7 +137,7 @@ module tb_cam_bank;
     return value;
   endfunction
 
-  function automatic cam_entry_t entry_of(input hit_t value);
+  function automatic cam_entry_t entry_of(input corrected_hit_t value);
     cam_entry_t entry;
     entry.column  = value.column;
     entry.row     = value.row;
@@ -151,7 +151,7 @@ module tb_cam_bank;
   endfunction
 
   // hit a is placed ahead of hit b
-  function automatic bit ahead(input hit_t a, input int a_arrival, input hit_t b,
+  function automatic bit ahead(input corrected_hit_t a, input int a_arrival, input corrected_hit_t b,
                                input int b_arrival);
     int a_pixel;
     int b_pixel;
@@ -163,7 +163,7 @@ module tb_cam_bank;
     return a_arrival < b_arrival;
   endfunction
 
-  function automatic void model_sort(input hit_t hits[$], output cam_entry_t sorted[$]);
+  function automatic void model_sort(input corrected_hit_t hits[$], output cam_entry_t sorted[$]);
     cam_entry_t placed[];
     placed = new[hits.size()];
     foreach (hits[j]) begin
@@ -289,7 +289,7 @@ module tb_cam_bank;
   endfunction
 
   // Events of hits around a few centres, each pixel and offset once
-  function automatic void make_event(input int hits_wanted, input int cut, output hit_t hits[$]);
+  function automatic void make_event(input int hits_wanted, input int cut, output corrected_hit_t hits[$]);
     bit      used         [KEYS];
     centre_t centres      [   $];
     int      centre_count;
@@ -376,7 +376,7 @@ module tb_cam_bank;
     hit = '0;
   endtask
 
-  task automatic load_event(input hit_t hits[$], input drive_t drive);
+  task automatic load_event(input corrected_hit_t hits[$], input drive_t drive);
     @(negedge clk);
     idle_inputs();
     if (!drive.clear_with_first || (hits.size() == 0)) begin
@@ -453,7 +453,7 @@ module tb_cam_bank;
 
   // Runs one event and compares its records with the model. Returns without a check of the
   // records when the loop was cut by a reset.
-  task automatic run_event(input hit_t hits[$], input int cut, input drive_t drive);
+  task automatic run_event(input corrected_hit_t hits[$], input int cut, input drive_t drive);
     cam_entry_t sorted               [$];
     expected_t  expected             [$];
     bit         expected_claim_error;
@@ -573,7 +573,7 @@ module tb_cam_bank;
 
   // DIRECTED EVENTS
   task automatic test_empty();
-    hit_t hits[$];
+    corrected_hit_t hits[$];
     test_name = "empty event";
     hits = {};
     run_event(hits, TIME_CUT_RESET, DRIVE_PLAIN);
@@ -581,7 +581,7 @@ module tb_cam_bank;
 
   // Clusters across the quadrant boundary, and hits at the edges that must not wrap
   task automatic test_boundaries();
-    hit_t hits[$];
+    corrected_hit_t hits[$];
     test_name = "column and row boundaries";
     hits = {};
     hits.push_back(make_hit(3, 7, 2, 100, 300, 0, 0));
@@ -602,7 +602,7 @@ module tb_cam_bank;
 
   // Every record of this event is known in advance, so the model is checked as well.
   task automatic test_known_records();
-    hit_t       hits    [$];
+    corrected_hit_t       hits    [$];
     record_t    want    [$];
     record_t    value;
     cam_entry_t sorted  [$];
@@ -651,7 +651,7 @@ module tb_cam_bank;
   endtask
 
   task automatic test_two_crossings();
-    hit_t hits[$];
+    corrected_hit_t hits[$];
     test_name = "one pixel in two crossings";
     hits = {};
     hits.push_back(make_hit(8, 8, 3, 10, 40, 0, 0));
@@ -664,7 +664,7 @@ module tb_cam_bank;
 
   // Nine hits of the highest TOT in one square
   task automatic test_saturation();
-    hit_t hits[$];
+    corrected_hit_t hits[$];
     test_name = "TOT sum saturation";
     hits = {};
     for (int column = 6; column <= 8; column++) begin
@@ -678,7 +678,7 @@ module tb_cam_bank;
   // Repeated pixel and offset: a repeat of the seed seeds a record of its own, and a repeated
   // neighbour fills one mask bit with two hits, which the claim check reports.
   task automatic test_repeats();
-    hit_t   hits  [$];
+    corrected_hit_t   hits  [$];
     drive_t drive;
     drive = DRIVE_PLAIN;
     drive.repeats = 1'b1;
@@ -701,7 +701,7 @@ module tb_cam_bank;
 
   // 128 hits each alone, for the loop rate, then 128 in dense clusters
   task automatic test_full();
-    hit_t   hits  [$];
+    corrected_hit_t   hits  [$];
     drive_t drive;
     test_name = "128 single hits";
     hits = {};
@@ -724,7 +724,7 @@ module tb_cam_bank;
   endtask
 
   task automatic test_clear_with_insert();
-    hit_t   hits  [$];
+    corrected_hit_t   hits  [$];
     drive_t drive;
     test_name = "clear with the first insert";
     make_event(20, 100, hits);
@@ -737,7 +737,7 @@ module tb_cam_bank;
 
   // A clear stops a loop and drops the record on offer.
   task automatic test_clear_in_loop();
-    hit_t hits[$];
+    corrected_hit_t hits[$];
     test_name = "clear in the loop";
     make_event(40, 200, hits);
     load_event(hits, DRIVE_PLAIN);
@@ -760,7 +760,7 @@ module tb_cam_bank;
   // RANDOM EVENTS
   task automatic test_random(input int events, input upset_e upset);
     for (int e = 0; e < events; e++) begin
-      hit_t   hits   [$];
+      corrected_hit_t   hits   [$];
       drive_t drive;
       int     cut;
       int     size;
@@ -786,7 +786,7 @@ module tb_cam_bank;
   // Reset cuts a loop, and the next event is loaded at once.
   task automatic test_reset_in_loop(input int events);
     for (int e = 0; e < events; e++) begin
-      hit_t   hits  [$];
+      corrected_hit_t   hits  [$];
       drive_t drive;
       test_name = $sformatf("reset in loop %0d", e);
       make_event(between(8, CAM_ENTRIES), 300, hits);

@@ -23,7 +23,7 @@ module tb_clusterer;
   logic            [  TMR_COPIES-1:0] rst_tmr_n;
   logic                               tap_valid;
   item_kind_e                         tap_kind;
-  hit_t                               tap_hit;
+  corrected_hit_t                               tap_hit;
   settings_t                          tap_settings;
   logic                               read_valid;
   logic            [STORE_ADDR_W-1:0] read_address;
@@ -109,7 +109,7 @@ module tb_clusterer;
     bit            discard;  // rolled back on the tap, never committed
     header_t       header;
     settings_t     settings;
-    hit_t          hits                                                  [$];
+    corrected_hit_t          hits                                                  [$];
     store_end_t    finish;
     bit            run_overflow;
     bit            bad_start;
@@ -126,12 +126,12 @@ module tb_clusterer;
     int        releases        [$];
     int        overfull_events;
 
-    function int pixel(input hit_t hit);
+    function int pixel(input corrected_hit_t hit);
       return int'(hit.column) * ROWS + int'(hit.row);
     endfunction
 
     // true when a comes before b in the seed order
-    function bit earlier(input hit_t a, input hit_t b);
+    function bit earlier(input corrected_hit_t a, input corrected_hit_t b);
       if (a.tot != b.tot) return a.tot > b.tot;
       if (pixel(a) != pixel(b)) return pixel(a) < pixel(b);
       return a.offset < b.offset;
@@ -153,7 +153,7 @@ module tb_clusterer;
       items.push_back(item);
     endfunction
 
-    function void push_record(input hit_t seed, input logic [MASK_W-1:0] mask, input int tot_sum,
+    function void push_record(input corrected_hit_t seed, input logic [MASK_W-1:0] mask, input int tot_sum,
                               input bit quality);
       out_item_t item;
       item = '0;
@@ -169,7 +169,7 @@ module tb_clusterer;
       items.push_back(item);
     endfunction
 
-    function void cluster(input hit_t hits[$], input int time_cut);
+    function void cluster(input corrected_hit_t hits[$], input int time_cut);
       int order  [ $];
       bit claimed[];
       claimed = new[hits.size()];
@@ -181,7 +181,7 @@ module tb_clusterer;
         order.insert(place, i);
       end
       foreach (order[s]) begin
-        hit_t seed;
+        corrected_hit_t seed;
         logic [MASK_W-1:0] mask;
         int tot_sum;
         bit quality;
@@ -192,7 +192,7 @@ module tb_clusterer;
         tot_sum = int'(seed.tot);
         quality = seed.flags.cal_fallback || seed.flags.coef_error;
         foreach (order[n]) begin
-          hit_t other;
+          corrected_hit_t other;
           int   dc;
           int   dr;
           int   dt;
@@ -257,7 +257,7 @@ module tb_clusterer;
                       ev.hits[i].flags.cal_fallback || ev.hits[i].flags.coef_error);
         end
       end else begin
-        hit_t kept[$];
+        corrected_hit_t kept[$];
         foreach (ev.hits[i]) if (i != ev.bad_hit) kept.push_back(ev.hits[i]);
         cluster(kept, int'(ev.settings.time_cut));
       end
@@ -273,8 +273,8 @@ module tb_clusterer;
   tb_event  script           [$];
   int       l1id_next = 0;
 
-  function automatic hit_t random_hit(input int spread);
-    hit_t hit;
+  function automatic corrected_hit_t random_hit(input int spread);
+    corrected_hit_t hit;
     hit = '0;
     hit.column = COLUMN_W'(below(spread));
     hit.row = ROW_W'(below(spread));
@@ -290,7 +290,7 @@ module tb_clusterer;
   function automatic void add_hits(input tb_event ev, input int count, input int spread);
     bit used[int];
     while (ev.hits.size() < count) begin
-      hit_t hit;
+      corrected_hit_t hit;
       int   key;
       hit = random_hit(spread);
       key = (int'(hit.column) * ROWS + int'(hit.row)) * 16 + int'(hit.offset);
@@ -740,7 +740,7 @@ module tb_clusterer;
         ev = new_event(0, 1'b0);
         ev.hits.delete();
         for (int h = 0; h < 100; h++) begin
-          hit_t hit;
+          corrected_hit_t hit;
           hit = random_hit(16);
           hit.column = COLUMN_W'((h % 8) * 2);
           hit.row = ROW_W'((h / 8) * 2 % 16);

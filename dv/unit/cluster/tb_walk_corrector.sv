@@ -175,8 +175,8 @@ module tb_walk_corrector;
   task automatic check_output();
     item_t want;
     longint sent;
-    fv_cluster_pkg::hit_t got_hit;
-    fv_cluster_pkg::hit_t want_hit;
+    fv_cluster_pkg::corrected_hit_t got_hit;
+    fv_cluster_pkg::corrected_hit_t want_hit;
 
     if (expected_items.size() == 0) begin
       check(1'b0, $sformatf("item of kind %0d with none expected", out_item.kind));
