@@ -127,8 +127,12 @@ clusterer releases an event, by the entry's word count. When the event list is e
 clusterer is idle, the free pointer is set to the committed write pointer, so words lost with an
 uncorrectable entry come back.
 
-Every word written is also shown on the tap in the same cycle, so the clusterer can load an event
-while it arrives. The tap shows only what is written: ``ITEM_START`` of an admitted event with its
+Items are registered as they arrive, so each word is written, and shown on the tap, in the cycle
+after its item reached the store. The clusterer can therefore load an event while it arrives.
+``o_read_ready`` is low exactly in the cycles in which a word is written. Admission and truncation
+use the pointers as they stand at the start of the cycle, so a release or a pop counts from the
+next cycle. An entry pushed onto an empty list is shown on ``o_head`` two cycles after its end word
+is written. The tap shows only what is written: ``ITEM_START`` of an admitted event with its
 settings, every stored ``ITEM_HIT``, its ``ITEM_END``, and ``ITEM_DISCARD`` when an admitted open
 event is rolled back.
 
@@ -229,5 +233,9 @@ Test access
 -----------
 
 The testbench injects upsets through these arrays, found by name below ``fv_cluster_top``:
-``copy_r`` (the three copies of each ``fv_tmr_reg``), ``memory`` (each SRAM model),
-``cam_entry_r`` (the entries of each CAM bank) and ``boundary_slot_r`` (the event list entries).
+
+* ``copy_r``, the three copies of each ``fv_tmr_reg``;
+* ``memory`` of each SRAM model (``u_store.u_memory.u_model`` and
+  ``u_coefficient_table.u_sram.u_model``);
+* ``cam_entry_r``, the entries of each CAM bank;
+* ``boundary_slot_r``, the event list entries (``u_store.u_list``).
