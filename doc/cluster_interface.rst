@@ -98,24 +98,32 @@ fill           skipped
 trailer        trailer words 0 to 2 are taken, and the frame is decided at the next word
 sync           the frame is cut: the event is discarded without output and the discarded counter
                steps; the receiver is outside a frame, armed
-header         the open event is closed with the input-error flag and readout status 0, and the
-               input-error counter steps; the word opens a new frame, and frames-in steps
+header         if its L1ID follows the open frame's (L1ID + 1 modulo 4,096, or 0), the open event is
+               closed with the input-error flag and readout status 0, the input-error counter
+               steps, and the word opens a new frame, and frames-in steps; any other L1ID is taken
+               as an unknown word (below)
 idle, unknown  skipped, the word-error counter steps and the event gets the input-error flag
 =============  ======================================================================================
 
 The frame is decided at the first valid word after trailer word 2:
 
 * The CRC matches and the trailer's hit count equals the hits received: the event is complete.
-* The CRC does not match, trailer word 2 equals the sync word and the deciding word is a sync word:
-  the frame was cut by the sender's link reset. The event is discarded without output, and the
-  discarded counter steps.
+* Trailer word 2 and the deciding word are sync words, and the CRC does not match or trailer
+  word 1 is a sync word too: the frame was cut by the sender's link reset. The event is discarded
+  without output, and the discarded counter steps. Trailer word 1 alone decides where it is a
+  sync word, because the readout chip's status bits 11 and 10 are always 0 while the sync word has
+  bit 11 set.
 * Otherwise the event is kept with the input-error flag, and the input-error counter steps.
 
 In each case the deciding word is then taken as a word outside a frame, armed. A kept event carries
 the readout status of trailer word 1, bits 9:0.
 
 Every frame whose header arrives is therefore either sent as exactly one output frame or counted as
-discarded, and a cut frame is resent by the readout chip as a frame of its own.
+discarded, and a cut frame is resent by the readout chip as a frame of its own. Two limits remain.
+A frame cut after trailer word 1 whose true CRC equals the sync word (one frame content in 65,536)
+is taken as complete, and its resend then gives a second frame of the same L1ID. A flipped input
+bit that turns a hit word 0 into a header word with the next L1ID opens a frame of its own, which
+fails its CRC and carries the input-error flag.
 
 Per-event settings
 ------------------
@@ -261,6 +269,11 @@ event steps the dropped counter.
 
 A run yields one header-only frame per L1ID, in order: header 0 with the L1ID, header words 1 and
 2 zero, record count 0, and the status with the run's readout status and the dropped flag.
+
+The event list is protected by SECDED. An entry with a double-bit upset is lost: one frame with
+every header field 0, record count 0 and only status bit 15 is sent in its place, and the frames
+after it are unchanged. Where the lost entry was a dropped run, the frames of its other L1IDs are
+lost with it.
 
 Throughput and latency
 ----------------------

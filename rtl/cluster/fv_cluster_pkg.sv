@@ -57,8 +57,8 @@ package fv_cluster_pkg;
   localparam int CAM_COUNT_W = 8;  // 0 to CAM_ENTRIES
   localparam int MASK_W = 8;
   localparam int TOT_SUM_W = 10;
-  localparam int OUTPUT_FIFO_DEPTH = 32;
-  localparam int OUTPUT_FIFO_PTR_W = 6;  // address and wrap bit
+  localparam int OUTPUT_FIFO_DEPTH = 64;
+  localparam int OUTPUT_FIFO_PTR_W = 7;  // address and wrap bit
 
   // OUTPUT FRAMES
   localparam int RECORD_W = 3 * LINK_W;
