@@ -69,8 +69,9 @@ Time-walk corrector and coefficient table
 ``fv_walk_corrector`` is a fixed-latency pipeline through which every item passes in order. Only
 hits are changed. It latches the correction enable of each ``ITEM_START``. For a hit it reads the
 pixel's coefficient word, forms the bin width with ``fv_bin_divider`` (a pipelined shift-subtract
-divider, one quotient bit or two per stage), then the products, each split over the two bytes of its unsigned operand in one stage and added
-in the next, and saturates. It samples ``CAL_MIN``, ``CAL_MAX`` and ``BIN_DEFAULT`` as the item enters.
+divider, two quotient bits per stage), then the products, each split over the two bytes of its
+unsigned operand in one stage and added in the next, and saturates. It samples ``CAL_MIN``,
+``CAL_MAX`` and ``BIN_DEFAULT`` as the item enters.
 
 ``fv_coefficient_table`` holds the 256 x 64 SRAM macro behind ``fv_sram_sp``. A word is
 ``{code, c2, c1, c0}`` with the 7-bit SECDED code over the 48 data bits in bits 54:48 and zeros
