@@ -15,12 +15,19 @@ constexpr uint16_t kFill = 0x3C96;
 constexpr unsigned kHeaderCode = 0x1;
 constexpr unsigned kTrailerCode = 0x2;
 constexpr uint16_t kCountMask = 0x0FFF;
+constexpr uint16_t kL1idMask = 0x0FFF;
 constexpr uint16_t kRocStatusMask = 0x03FF;
 constexpr uint16_t kCrcInitial = 0xFFFF;
 
 bool is_header(uint16_t word) { return (word >> 12) == kHeaderCode; }
 bool is_trailer(uint16_t word) { return (word >> 12) == kTrailerCode; }
 bool is_hit(uint16_t word) { return (word & 0x8000) != 0; }
+
+// A header inside a frame counts only with the next L1ID or with L1ID 0.
+bool follows_open_frame(uint16_t open_header, uint16_t word) {
+  const unsigned l1id = word & kL1idMask;
+  return l1id == ((open_header + 1u) & kL1idMask) || l1id == 0;
+}
 
 // REGISTERS
 constexpr uint16_t kAddressId = 0x00;
@@ -331,14 +338,14 @@ void ClusterModel::item_start(uint16_t word) {
     step_counter(kCountDiscarded);
     set_sticky(kStickyInput);
     receiver_ = Receiver::kArmed;
-  } else if (is_header(word)) {
+  } else if (is_header(word) && follows_open_frame(event_.header[0], word)) {
     event_.input_error = true;
     step_counter(kCountInputErrors);
     set_sticky(kStickyInput);
     send(event_, 0);
     open_frame(word);
   } else {
-    // idle and unknown words
+    // idle, unknown and a header out of sequence
     step_counter(kCountWordErrors);
     set_sticky(kStickyInput);
     event_.input_error = true;
@@ -378,7 +385,8 @@ void ClusterModel::take_hit() {
 void ClusterModel::decide(uint16_t word) {
   const bool crc_good = crc_ == trailer_words_[2];
   const bool count_good = (trailer_words_[0] & kCountMask) == hits_received_;
-  const bool cut = !crc_good && trailer_words_[2] == kSync && word == kSync;
+  const bool sync_ending = trailer_words_[2] == kSync && word == kSync;
+  const bool cut = sync_ending && (!crc_good || trailer_words_[1] == kSync);
 
   receiver_ = Receiver::kArmed;
   position_ = Position::kItem;
@@ -475,7 +483,7 @@ void ClusterModel::send(const Event& event, uint16_t roc_status) {
       (event.singles || overfull) ? singles(event) : cluster(event);
 
   Frame frame;
-  frame.l1id = event.header[0] & kCountMask;
+  frame.l1id = event.header[0] & kL1idMask;
   frame.roc_status = roc_status;
   frame.stored_hits = static_cast<unsigned>(event.hits.size());
 

@@ -346,6 +346,57 @@ void test_cut_frame() {
   check_equal(counter(model, kInputErrors), 1, "kept with an input error");
 }
 
+void test_sync_trailer() {
+  // Sync status, CRC and deciding word
+  ClusterModel model;
+  model.input_word(kSync);
+  send(model, {0x1123, 0x0824, 0x4A09, 0x2000, kSync, kSync, kSync});
+  check_equal(model.frames_pending(), 0, "sync status and CRC is a cut");
+  check_equal(counter(model, kFramesIn), 1, "sync status frame counted in");
+  check_equal(counter(model, kDiscarded), 1, "sync status frame discarded");
+  check_equal(counter(model, kInputErrors), 0, "sync status cut is no input error");
+  check_equal(counter(model, kWordErrors), 0, "sync status cut is no word error");
+  check_equal(model.read_register(kStatus), 1, "sticky input bit for the sync status cut");
+
+  // Resend with the link-reset bit
+  send(model, {0x1123, 0x0824, 0x4A09, 0x2000, 0x0040, 0x1A5C, kIdle});
+  Frame frame;
+  check(model.pop_frame(&frame), "resend after the sync status cut sent");
+  check_words(frame.words, {0x1123, 0x0824, 0x4A09, 0x2000, 0x0040, 0x1A5C}, "resend words");
+  check_equal(counter(model, kFramesOut), 1, "resend counted out");
+
+  // The same frame decided by an idle word is complete.
+  ClusterModel kept;
+  kept.input_word(kSync);
+  send(kept, {0x1123, 0x0824, 0x4A09, 0x2000, kSync, kSync, kIdle});
+  check(kept.pop_frame(&frame), "sync CRC decided by idle sent");
+  check_words(frame.words, {0x1123, 0x0824, 0x4A09, 0x2000, 0x02C3, 0xDDD5},
+              "sync CRC decided by idle words");
+  check_equal(frame.roc_status, 0x2C3, "sync CRC decided by idle readout status");
+  check_equal(counter(kept, kInputErrors), 0, "sync CRC decided by idle is complete");
+  check_equal(counter(kept, kDiscarded), 0, "sync CRC decided by idle not discarded");
+
+  // With only the status word a sync word, the frame is kept with its CRC error.
+  ClusterModel status_only;
+  status_only.input_word(kSync);
+  send(status_only, {0x1123, 0x0824, 0x4A09, 0x2000, kSync, 0x1234, kSync});
+  check(status_only.pop_frame(&frame), "sync status with another CRC word sent");
+  check_words(frame.words, {0x1123, 0x0824, 0x4A09, 0x2000, 0x06C3, 0x1111},
+              "sync status with another CRC word words");
+  check_equal(counter(status_only, kInputErrors), 1, "sync status with another CRC word flagged");
+  check_equal(counter(status_only, kDiscarded), 0, "sync status with another CRC word kept");
+
+  // A true CRC equal to the sync word followed by a sync word is taken as complete.
+  ClusterModel limit;
+  limit.input_word(kSync);
+  send(limit, {0x1036, 0x0100, 0x0000, 0x2000, 0x023A, kSync, kSync});
+  check(limit.pop_frame(&frame), "true sync CRC then sync sent");
+  check_words(frame.words, {0x1036, 0x0100, 0x0000, 0x2000, 0x023A, 0x5AC3},
+              "true sync CRC then sync words");
+  check_equal(counter(limit, kInputErrors), 0, "true sync CRC then sync is complete");
+  check_equal(counter(limit, kDiscarded), 0, "true sync CRC then sync not discarded");
+}
+
 void test_crc_error() {
   ClusterModel model;
   model.input_word(kSync);
@@ -384,6 +435,54 @@ void test_header_inside_frame() {
   check_words(frame.words, {0x1031, 0x0200, 0x0000, 0x2000, 0x0001, 0xC247}, "second frame words");
   check_equal(counter(model, kFramesIn), 2, "both frames counted in");
   check_equal(counter(model, kInputErrors), 1, "one input error");
+  check_equal(counter(model, kWordErrors), 0, "next L1ID is no word error");
+}
+
+void test_header_with_l1id_zero() {
+  ClusterModel model;
+  model.input_word(kSync);
+  send(model, {0x1555, 0x0100, 0x0000});
+  send(model, hit_words({1, 2, 300, 7, 256, 0}));
+  send(model, input_frame({0x1000, 0x0200, 0x0000}, {}, 0x0001));
+  model.input_word(kIdle);
+
+  Frame frame;
+  check(model.pop_frame(&frame), "frame closed by L1ID 0 sent");
+  check_words(frame.words, {0x1555, 0x0100, 0x0000, 0x8900, 0x0072, 0x700E, 0x2001, 0x0400, 0x286C},
+              "frame closed by L1ID 0 words");
+  check(model.pop_frame(&frame), "frame of L1ID 0 sent");
+  check_words(frame.words, {0x1000, 0x0200, 0x0000, 0x2000, 0x0001, 0xDD66},
+              "frame of L1ID 0 words");
+  check(!model.pop_frame(&frame), "two frames only with L1ID 0");
+  check_equal(counter(model, kFramesIn), 2, "L1ID 0 counted in");
+  check_equal(counter(model, kInputErrors), 1, "L1ID 0 closes with one input error");
+  check_equal(counter(model, kWordErrors), 0, "L1ID 0 is no word error");
+}
+
+void test_header_out_of_sequence() {
+  ClusterModel model;
+  model.input_word(kSync);
+  send(model, {0x1030, 0x0100, 0x0000});
+  send(model, hit_words({1, 2, 300, 7, 256, 0}));
+
+  // L1ID 0x032 is skipped, and so are its two unknown words. L1ID 0x030 is skipped as well.
+  send(model, {0x1032, 0x0200, 0x0000});
+  model.input_word(0x1030);
+  send(model, {0x2001, 0x0000, 0x48AD});
+  check_equal(model.frames_pending(), 0, "out-of-sequence header opens no frame");
+  model.input_word(kIdle);
+
+  Frame frame;
+  check(model.pop_frame(&frame), "frame with skipped headers sent");
+  check_words(frame.words, {0x1030, 0x0100, 0x0000, 0x8900, 0x0072, 0x700E, 0x2001, 0x0400, 0x82C9},
+              "frame with skipped headers words");
+  check_equal(frame.roc_status, 0, "frame with skipped headers readout status");
+  check(!model.pop_frame(&frame), "one frame only with skipped headers");
+  check_equal(counter(model, kFramesIn), 1, "skipped headers not counted in");
+  check_equal(counter(model, kWordErrors), 4, "skipped header words are word errors");
+  check_equal(counter(model, kInputErrors), 1, "one input error for skipped headers");
+  check_equal(counter(model, kDiscarded), 0, "skipped headers discard nothing");
+  check_equal(model.read_register(kStatus), 1, "sticky input bit for skipped headers");
 }
 
 void test_skipped_words() {
@@ -529,8 +628,11 @@ int main() {
   test_coefficients_in_frame();
   test_order_keys();
   test_cut_frame();
+  test_sync_trailer();
   test_crc_error();
   test_header_inside_frame();
+  test_header_with_l1id_zero();
+  test_header_out_of_sequence();
   test_skipped_words();
   test_arming();
   test_overfull();
