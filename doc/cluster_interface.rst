@@ -102,7 +102,8 @@ header         if its L1ID follows the open frame's (L1ID + 1 modulo 4,096, or 0
                closed with the input-error flag and readout status 0, the input-error counter
                steps, and the word opens a new frame, and frames-in steps; any other L1ID is taken
                as an unknown word (below)
-idle, unknown  skipped, the word-error counter steps and the event gets the input-error flag
+idle, unknown  skipped, the word-error counter steps and the event gets the input-error flag; the
+               next word is again taken at an item start
 =============  ======================================================================================
 
 The frame is decided at the first valid word after trailer word 2:
@@ -184,7 +185,8 @@ dc = +1    5         6         7
 
 In single-hit mode (``MODE`` bit 0 set at the header) every hit is its own record with an empty
 mask, in the order of arrival. An event of more than 128 stored hits is sent in the same way, as
-single-hit records in the order of arrival, with the overfull flag, whatever the mode.
+single-hit records in the order of arrival, with the overfull flag, whatever the mode. Hits
+discarded for a full store are not counted here.
 
 Output frame
 ------------
