@@ -108,6 +108,7 @@ module fv_cluster_receiver
   logic         [ ROC_STATUS_W-1:0] trailer_status_r;
   logic                             crc_match_r;
   logic                             crc_sync_r;  // trailer word 2 equals the sync word
+  logic                             status_sync_r;  // trailer word 1 equals the sync word
   logic                             input_error_r;
   logic         [             15:0] crc_r;
   logic         [             15:0] crc_seed;
@@ -133,6 +134,7 @@ module fv_cluster_receiver
 
   // PARSER
   logic      open_frame;  // the word is header word 0 of a new frame
+  logic      l1id_follows;  // the word's L1ID may follow the open frame's
   logic      frame_word;  // the word enters the CRC
   logic      take_header_1;
   logic      take_header_2;
@@ -152,7 +154,12 @@ module fv_cluster_receiver
   logic      count_word_error;
 
   assign frame_complete = crc_match_r && (trailer_count_r == control_r.hits);
-  assign frame_cut = !crc_match_r && crc_sync_r && (word_class == CLASS_SYNC);
+  assign l1id_follows = (word_r[L1ID_W-1:0] == L1ID_W'(header_r.l1id + 1'b1)) ||
+      (word_r[L1ID_W-1:0] == '0);
+
+  // The status bits 11:10 of the readout chip are always 0, so a sync word in trailer word 1 marks
+  // a link reset even where the CRC over the syncs happens to match.
+  assign frame_cut = crc_sync_r && (word_class == CLASS_SYNC) && (!crc_match_r || status_sync_r);
 
   always_comb begin
     logic outside_word;  // the word is taken as a word outside a frame
@@ -271,14 +278,20 @@ module fv_cluster_receiver
                 control_nxt.armed    = 1'b1;
               end
 
-              // The open event is closed flagged and the header opens the next frame.
+              // A header of another L1ID is skipped as an unknown word, because one flipped bit
+              // turns hit word 0 into a header word.
               CLASS_HEADER: begin
-                item_valid                             = 1'b1;
-                item.kind                              = ITEM_END;
-                item.payload.finish.finish.hit_count   = control_r.hits;
-                item.payload.finish.finish.input_error = 1'b1;
-                count_input_error                      = 1'b1;
-                open_frame                             = 1'b1;
+                if (l1id_follows) begin
+                  item_valid                             = 1'b1;
+                  item.kind                              = ITEM_END;
+                  item.payload.finish.finish.hit_count   = control_r.hits;
+                  item.payload.finish.finish.input_error = 1'b1;
+                  count_input_error                      = 1'b1;
+                  open_frame                             = 1'b1;
+                end else begin
+                  skip_error       = 1'b1;
+                  count_word_error = 1'b1;
+                end
               end
 
               // skipped without a count
@@ -357,6 +370,7 @@ module fv_cluster_receiver
       trailer_status_r <= '0;
       crc_match_r      <= 1'b0;
       crc_sync_r       <= 1'b0;
+      status_sync_r    <= 1'b0;
       input_error_r    <= 1'b0;
       crc_r            <= CRC_INIT;
     end else begin
@@ -398,6 +412,7 @@ module fv_cluster_receiver
 
       if (take_trailer_1) begin
         trailer_status_r <= word_r[ROC_STATUS_W-1:0];
+        status_sync_r    <= (word_r == WORD_SYNC);
       end
 
       if (take_trailer_2) begin
