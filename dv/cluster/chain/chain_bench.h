@@ -1,0 +1,133 @@
+#pragma once
+
+#include <array>
+#include <cstdint>
+#include <cstdio>
+#include <deque>
+#include <map>
+#include <memory>
+#include <random>
+#include <string>
+#include <vector>
+
+#include "agents.h"
+#include "fv_cluster_model.h"
+#include "fv_model.h"
+#include "link_parser.h"
+#include "register_master.h"
+
+class VerilatedContext;
+class Vfv_chain_top;
+
+namespace chain {
+
+struct RunSetup {
+  std::string name;
+  uint64_t seed = 1;
+  bool random_ready = false;
+  uint16_t time_cut = 250;
+  int first_pixel = 0;  // of the block of pixels given coefficients
+  int pixels = 32;
+  int traffic_crossings = 4000;
+};
+
+struct Tally {
+  uint64_t l1as = 0;
+  uint64_t model_frames = 0;   // readout frames from the readout chip's model
+  uint64_t engine_frames = 0;  // output frames of the engine
+  uint64_t frames = 0;         // compared and equal
+  uint64_t records = 0;
+  uint64_t hits = 0;
+  uint64_t mismatches = 0;
+  uint64_t claimed = 0;        // records with a claimed neighbour
+  uint64_t fallback_frames = 0;
+  uint64_t readout_frames = 0;        // seen on the link
+  uint64_t readout_differences = 0;   // link frames that differ from the readout chip's model
+};
+
+// Link words of one readout frame as the Fairview-ROC interface specification (Link) gives them
+std::vector<uint16_t> encode_frame(const fv::Frame& frame);
+
+class ChainBench {
+ public:
+  explicit ChainBench(const RunSetup& setup);
+  ~ChainBench();
+  ChainBench(const ChainBench&) = delete;
+  ChainBench& operator=(const ChainBench&) = delete;
+
+  // PHASES
+  void power_up();
+  void configure_engine();
+  void start_readout();
+  void run_traffic();
+  void drain();
+  void stop_readout();
+  void check_engine_registers();
+  void check_frames();
+
+  const Tally& tally() const { return tally_; }
+  int passed() const { return passed_; }
+  int failed() const { return failed_; }
+  void check(bool ok, const std::string& name, const std::string& detail = "");
+  void note(const std::string& text);
+  const std::string& log() const { return log_; }
+
+ private:
+  // TIME
+  void cycle(bool roc_clock, uint8_t strobe);
+  void crossing();
+  void engine_cycle() { cycle(false, 0); }
+  void step();  // a crossing while the readout chip runs, else one engine cycle
+  void enter_readout_reset();
+  void drive_front_end(const fv::CrossingInput& in);
+
+  // I2C
+  bool transfer_done(const std::string& what);
+  bool engine_write(uint16_t address, const std::vector<uint16_t>& values);
+  bool engine_read(uint16_t address, int count, std::vector<uint16_t>& values);
+
+  // FRAMES
+  void take_model_frames();
+  void feed_cluster_model(const fv::ExpectedFrame& expected);
+  std::string loss_causes(const tb::LinkFrame& link, const fv::ExpectedFrame& expected) const;
+  void take_output(uint16_t word);
+  void compare(const std::vector<uint16_t>& seen);
+  void report_mismatch(const fvc::Frame& want, const std::vector<uint16_t>& seen);
+  void readout_frame(const tb::LinkFrame& link);
+
+  RunSetup setup_;
+  std::unique_ptr<VerilatedContext> context_;
+  std::unique_ptr<Vfv_chain_top> top_;
+
+  std::mt19937_64 random_;
+  std::mt19937_64 noise_;
+  fv::Model model_;
+  tb::FrontEnd front_end_;
+  tb::CommandDriver commands_;
+  tb::LinkParser parser_;
+  fvc::ClusterModel cluster_;
+  RegisterMaster i2c_;
+
+  uint64_t cycle_ = 0;
+  bool roc_running_ = false;
+  bool roc_reset_request_ = true;
+  uint8_t cluster_rst_n_ = 0;
+  uint8_t rst_sample_[2] = {0, 0};  // i_roc_rst_n one and two edges ago, low from power-up
+  bool reset_entered_ = false;
+  bool functional_ = false;
+  bool aborted_ = false;
+
+  std::deque<fvc::Frame> expected_;                      // cluster model frames not yet seen
+  std::map<int, std::vector<uint16_t>> readout_words_;   // encoded readout frames by L1ID
+  std::map<int, fv::ExpectedFrame> readout_expected_;
+  std::vector<uint16_t> output_;                          // engine frame being received
+  bool output_trailer_ = false;
+
+  Tally tally_;
+  std::string log_;
+  int passed_ = 0;
+  int failed_ = 0;
+  int reported_ = 0;
+};
+
+}  // namespace chain
