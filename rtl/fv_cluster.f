@@ -25,6 +25,7 @@ rtl/cluster/fv_dropped_run.sv
 rtl/cluster/fv_event_store.sv
 rtl/cluster/fv_cam_bank.sv
 rtl/cluster/fv_cluster_reader.sv
+rtl/cluster/fv_bank_allocator.sv
 rtl/cluster/fv_output_fifo.sv
 rtl/cluster/fv_clusterer.sv
 rtl/cluster/fv_cluster_framer.sv

@@ -9,13 +9,6 @@ module fv_cluster_reader
     input  logic                                          i_head_valid,
     input  boundary_head_t                                i_head,
     output logic                                          o_head_pop,
-    // loaded-bank queue
-    input  logic                                          i_queue_valid,
-    input  logic            [      STORE_ADDR_W-1:0]      i_queue_start,
-    input  logic                                          i_queue_loaded,
-    input  logic            [        CAM_BANK_W-1:0]      i_queue_bank,
-    input  logic                                          i_queue_overfull,
-    output logic                                          o_queue_pop,
     // store reads
     output logic                                          o_read_valid,
     output logic            [      STORE_ADDR_W-1:0]      o_read_address,
@@ -27,11 +20,14 @@ module fv_cluster_reader
     output logic                                          o_idle,
     // banks
     output logic                                          o_claim,
+    output logic            [      STORE_ADDR_W-1:0]      o_claim_start,
+    output logic            [       CAM_COUNT_W-1:0]      o_claim_hits,
     input  logic                                          i_grant,
     input  logic            [        CAM_BANK_W-1:0]      i_grant_bank,
+    input  logic                                          i_grant_error,
+    output logic                                          o_position_valid,
+    output logic            [      STORE_ADDR_W-1:0]      o_position,
     output logic            [         CAM_BANKS-1:0]      o_free,
-    output logic            [         CAM_BANKS-1:0]      o_insert,
-    output corrected_hit_t                                          o_insert_hit,
     output logic            [         CAM_BANKS-1:0]      o_start,
     output logic            [        TIME_CUT_W-1:0]      o_time_cut,
     input  logic            [         CAM_BANKS-1:0]      i_record_valid,
@@ -60,7 +56,6 @@ module fv_cluster_reader
   localparam int JOB_DEPTH = 4;
   localparam int JOB_ADDR_W = 2;
   localparam int JOB_PTR_W = JOB_ADDR_W + 1;
-  localparam int LOST_W = 3;  // uncorrectable heads whose queue entry may still wait
   localparam int SINGLE_WORDS_MAX = CAM_ENTRIES + 2;
 
   typedef enum logic [1:0] {
@@ -69,18 +64,11 @@ module fv_cluster_reader
     JOB_LOST  = 2'd2
   } job_kind_e;
 
-  typedef enum logic [1:0] {
-    CLUSTER_TAP   = 2'd0,  // bank loaded from the tap
-    SEND_SINGLES  = 2'd1,
-    CLUSTER_STORE = 2'd2   // bank loaded from the store
-  } job_mode_e;
-
   typedef struct packed {
-    job_kind_e             kind;
-    job_mode_e             mode;
-    logic [CAM_BANK_W-1:0] bank;
-    logic                  overfull;
-    boundary_t             entry;
+    job_kind_e kind;
+    logic      cluster;   // clustered in a bank, otherwise sent as single hits
+    logic      overfull;
+    boundary_t entry;
   } job_t;
 
   typedef enum logic [1:0] {
@@ -98,11 +86,8 @@ module fv_cluster_reader
     FRAME_HEADER       = 4'd5,
     FRAME_SINGLES      = 4'd6,
     FRAME_CLAIM        = 4'd7,
-    FRAME_LOAD         = 4'd8,
-    FRAME_START        = 4'd9,
-    FRAME_START_WAIT   = 4'd10,
-    FRAME_CLUSTER      = 4'd11,
-    FRAME_TRAILER      = 4'd12
+    FRAME_CLUSTER      = 4'd8,
+    FRAME_TRAILER      = 4'd9
   } frame_state_e;
 
   typedef struct packed {
@@ -111,7 +96,6 @@ module fv_cluster_reader
     logic [STORE_ADDR_W-1:0]   end_address;
     logic [STORE_PTR_W-1:0]    reads_left;      // including the next read
     logic                      skip_hits;       // the next read is the start word of a bank event
-    logic [LOST_W-1:0]         lost;
     logic [RESPONSE_PTR_W-1:0] credits;         // reads outstanding or held
     logic [RESPONSE_PTR_W-1:0] response_write;
     logic [JOB_PTR_W-1:0]      job_write;
@@ -122,10 +106,13 @@ module fv_cluster_reader
     logic [RESPONSE_PTR_W-1:0] response_read;
     logic [JOB_PTR_W-1:0]      job_read;
     logic [STORE_PTR_W-1:0]    hits_left;
+    logic                      claimed;         // the event's bank is granted and started
     logic [CAM_BANK_W-1:0]     bank;
     logic [L1ID_W-1:0]         l1id;
     logic [RUN_COUNT_W-1:0]    frames_left;
-    logic                      second_part;    // run frames from L1ID 0 on
+    logic                      second_part;     // run frames from L1ID 0 on
+    logic                      position_valid;
+    logic [STORE_ADDR_W-1:0]   position;        // events before this address need no bank
   } frame_t;
 
   localparam issue_t ISSUE_RESET = '{
@@ -134,7 +121,6 @@ module fv_cluster_reader
       end_address: '0,
       reads_left: '0,
       skip_hits: 1'b0,
-      lost: '0,
       credits: '0,
       response_write: '0,
       job_write: '0
@@ -145,35 +131,34 @@ module fv_cluster_reader
       response_read: '0,
       job_read: '0,
       hits_left: '0,
+      claimed: 1'b0,
       bank: '0,
       l1id: '0,
       frames_left: '0,
-      second_part: 1'b0
+      second_part: 1'b0,
+      position_valid: 1'b0,
+      position: '0
   };
 
-  issue_t                          issue_r;
-  issue_t                          issue_nxt;
-  frame_t                          frame_r;
-  frame_t                          frame_nxt;
-  logic                            issue_mismatch;
-  logic                            frame_mismatch;
-  logic                            response_pop;
-  logic                            job_pop;
+  issue_t          issue_r;
+  issue_t          issue_nxt;
+  frame_t          frame_r;
+  frame_t          frame_nxt;
+  logic            issue_mismatch;
+  logic            frame_mismatch;
+  logic            response_pop;
+  logic            job_pop;
 
   // ISSUER
   // Entries are read as a whole and each part takes the fields it needs.
   // verilator lint_off UNUSEDSIGNAL
-  event_boundary_t                 head_event;
+  event_boundary_t head_event;
   // verilator lint_on UNUSEDSIGNAL
-  job_t                            job_new;
-  logic                            job_push;
-  logic                            job_full;
-  logic                            job_empty;
-  logic                            read_taken;
-  logic                            queue_aligned;
-  logic                            queue_orphan;
-  logic                            bank_overfull;
-  logic            [CAM_BANKS-1:0] issue_free;
+  job_t            job_new;
+  logic            job_push;
+  logic            job_full;
+  logic            job_empty;
+  logic            read_taken;
 
   assign head_event = i_head.entry.body.event_entry;
   assign job_full = (issue_r.job_write[JOB_ADDR_W-1:0] == frame_r.job_read[JOB_ADDR_W-1:0])
@@ -185,78 +170,41 @@ module fv_cluster_reader
   assign o_read_address = issue_r.address;
   assign read_taken = o_read_valid && i_read_ready;
 
-  // The queue entry of an event lost with an uncorrectable head is skipped. Without such a loss a
-  // queue entry that disagrees is taken as the event's own, and its bank is not used.
-  assign queue_aligned = (i_queue_start == head_event.start);
-  assign queue_orphan = !queue_aligned && (issue_r.lost != '0);
-  assign bank_overfull = queue_aligned && i_queue_overfull;
-
   // job of the head entry
   always_comb begin
-    logic      overfull;
-    logic      loaded;
-    job_mode_e mode;
-    overfull = bank_overfull || (head_event.words > STORE_PTR_W'(SINGLE_WORDS_MAX));
-    loaded   = queue_aligned && i_queue_loaded;
-    if (loaded && !overfull && !head_event.singles) begin
-      mode = CLUSTER_TAP;
-    end else if (head_event.singles || overfull || (head_event.words <= STORE_PTR_W'(2))) begin
-      mode = SEND_SINGLES;
-    end else begin
-      mode = CLUSTER_STORE;
-    end
-    job_new.kind = JOB_EVENT;
-    job_new.mode = mode;
-    job_new.bank = i_queue_bank;
-    job_new.overfull = overfull;
+    job_new.overfull = (head_event.words > STORE_PTR_W'(SINGLE_WORDS_MAX));
+    job_new.cluster = !head_event.singles && !job_new.overfull
+        && (head_event.words > STORE_PTR_W'(2));
     job_new.entry = i_head.entry;
     if (i_head.uncorrectable) begin
       job_new.kind = JOB_LOST;
     end else if (i_head.entry.run) begin
       job_new.kind = JOB_RUN;
+    end else begin
+      job_new.kind = JOB_EVENT;
     end
   end
 
   // read stream
+  // A bank event needs only its start and end words, the hits reach the bank elsewhere.
   always_comb begin
-    issue_nxt   = issue_r;
-    o_head_pop  = 1'b0;
-    o_queue_pop = 1'b0;
-    job_push    = 1'b0;
-    issue_free  = '0;
+    issue_nxt  = issue_r;
+    o_head_pop = 1'b0;
+    job_push   = 1'b0;
 
     case (issue_r.state)
       ISSUE_IDLE: begin
         if (i_head_valid && !job_full) begin
+          job_push   = 1'b1;
+          o_head_pop = 1'b1;
           if (i_head.uncorrectable || i_head.entry.run) begin
-            job_push = 1'b1;
-            o_head_pop = 1'b1;
             issue_nxt.state = ISSUE_WAIT;
-            if (i_head.uncorrectable && (issue_r.lost != '1)) begin
-              issue_nxt.lost = issue_r.lost + 1'b1;
-            end
-          end else if (i_queue_valid && queue_orphan) begin
-            o_queue_pop = 1'b1;
-            issue_nxt.lost = issue_r.lost - 1'b1;
-            if (i_queue_loaded) begin
-              issue_free[i_queue_bank] = 1'b1;
-            end
-          end else if (i_queue_valid) begin
-            job_push = 1'b1;
-            o_head_pop = 1'b1;
-            o_queue_pop = 1'b1;
-            if (queue_aligned) begin
-              issue_nxt.lost = '0;
-            end
-            if (i_queue_loaded && (job_new.mode != CLUSTER_TAP)) begin
-              issue_free[i_queue_bank] = 1'b1;
-            end
+          end else begin
             issue_nxt.state = ISSUE_READ;
             issue_nxt.address = head_event.start;
             issue_nxt.end_address = head_event.start + STORE_ADDR_W'(head_event.words - 1'b1);
-            issue_nxt.skip_hits = (job_new.mode == CLUSTER_TAP);
-            issue_nxt.reads_left = (job_new.mode == CLUSTER_TAP) ? STORE_PTR_W'(2)
-                : head_event.words;
+            issue_nxt.skip_hits = job_new.cluster;
+            issue_nxt.reads_left = job_new.cluster ? STORE_PTR_W'(2) : head_event.words;
           end
         end
       end
@@ -342,7 +290,7 @@ module fv_cluster_reader
 
   // WORD FIELDS
   header_t         response_header;
-  corrected_hit_t            response_hit;
+  corrected_hit_t  response_hit;
   // verilator lint_off UNUSEDSIGNAL
   store_end_t      response_end;  // the hit count is checked by the receiver
   run_boundary_t   job_run;
@@ -361,6 +309,7 @@ module fv_cluster_reader
   logic    bank_record_valid;
   logic    bank_parity_error;
   logic    bank_done;
+  logic    bank_claim_error;
 
   always_comb begin
     single_record         = '0;
@@ -376,6 +325,7 @@ module fv_cluster_reader
   assign bank_record_valid = i_record_valid[frame_r.bank];
   assign bank_parity_error = (i_record_parity[frame_r.bank] != '0);
   assign bank_done = i_done[frame_r.bank];
+  assign bank_claim_error = i_claim_error[frame_r.bank];
 
   always_comb begin
     bank_record = i_record[frame_r.bank];
@@ -387,6 +337,7 @@ module fv_cluster_reader
   logic    [LINK_W-1:0] run_status;
   header_t              run_header;
   logic                 internal_r;  // status bit 15 of the frame in progress
+  logic                 done_error;  // claim error of a trailer sent with the done flag
 
   always_comb begin
     event_status = '0;
@@ -395,13 +346,15 @@ module fv_cluster_reader
     event_status[FLAG_TRUNCATED] = response_end.truncated;
     event_status[FLAG_OVERFULL] = job.overfull;
     event_status[FLAG_DROPPED] = job_event.run_overflow;
-    event_status[FLAG_INTERNAL] = internal_r || response.uncorrectable;
+    event_status[FLAG_INTERNAL] = internal_r || response.uncorrectable || done_error;
     run_status = '0;
     run_status[ROC_STATUS_W-1:0] = job_run.roc_status;
     run_status[FLAG_DROPPED] = 1'b1;
     run_header = '0;
     run_header.l1id = frame_r.l1id;
   end
+
+  assign done_error = (frame_r.state == FRAME_CLUSTER) && bank_claim_error;
 
   function automatic out_item_t header_item(input header_t header);
     out_item_t item;
@@ -427,8 +380,22 @@ module fv_cluster_reader
   endfunction
 
   // FRAME SEQUENCE
-  logic frame_error;
-  logic frame_begin;
+  // A bank event claims its bank from the first cycle on, so clustering overlaps the header.
+  // A started bank leaves its idle loop state only after the start has arrived, which is at
+  // least one cycle after the claim, so the done flag read in FRAME_CLUSTER is never an old one.
+  logic                    frame_error;
+  logic                    frame_begin;
+  logic                    claim_now;
+  logic                    claimed_now;
+  logic [STORE_ADDR_W-1:0] event_end;
+
+  assign event_end = job_event.start + STORE_ADDR_W'(job_event.words);
+
+  // bank claim of the event at the job head
+  assign claim_now = (job.kind == JOB_EVENT) && job.cluster && !job_empty && !frame_r.claimed
+      && ((frame_r.state == FRAME_IDLE) || (frame_r.state == FRAME_HEADER)
+          || (frame_r.state == FRAME_CLAIM));
+  assign claimed_now = frame_r.claimed || (claim_now && i_grant);
 
   always_comb begin
     frame_nxt           = frame_r;
@@ -438,21 +405,25 @@ module fv_cluster_reader
     frame_begin         = 1'b0;
     o_push              = 1'b0;
     o_push_item         = header_item('0);
-    o_claim             = 1'b0;
-    o_insert            = '0;
     o_start             = '0;
-    o_free              = issue_free;
+    o_free              = '0;
     o_record_ready      = '0;
     o_release           = 1'b0;
     o_count_overfull    = 1'b0;
     o_count_cam_parity  = '0;
     o_count_claim_error = 1'b0;
 
+    if (claim_now && i_grant) begin
+      frame_nxt.claimed = 1'b1;
+      frame_nxt.bank = i_grant_bank;
+      o_start[i_grant_bank] = 1'b1;
+      frame_error = i_grant_error;
+    end
+
     case (frame_r.state)
       FRAME_IDLE: begin
         if (!job_empty) begin
           frame_begin = 1'b1;
-          frame_nxt.bank = job.bank;
           frame_nxt.hits_left = job_event.words - STORE_PTR_W'(2);
           frame_nxt.l1id = job_run.first_l1id;
           frame_nxt.frames_left = job_run.count;
@@ -461,6 +432,8 @@ module fv_cluster_reader
             frame_nxt.state = FRAME_LOST_HEADER;
           end else if (job.kind == JOB_EVENT) begin
             frame_nxt.state = FRAME_HEADER;
+            frame_nxt.position_valid = 1'b1;
+            frame_nxt.position = job.cluster ? job_event.start : event_end;
           end else if (job_run.count != '0) begin
             frame_nxt.state = FRAME_RUN_HEADER;
           end else if (job_run.second_count != '0) begin
@@ -524,14 +497,12 @@ module fv_cluster_reader
           o_push = 1'b1;
           o_push_item = header_item(response_header);
           response_pop = 1'b1;
-          frame_error = response.uncorrectable;
-          case (job.mode)
-            CLUSTER_TAP:   frame_nxt.state = FRAME_START;
-            CLUSTER_STORE: frame_nxt.state = FRAME_CLAIM;
-            default: begin
-              frame_nxt.state = (frame_r.hits_left == '0) ? FRAME_TRAILER : FRAME_SINGLES;
-            end
-          endcase
+          frame_error = frame_error || response.uncorrectable;
+          if (job.cluster) begin
+            frame_nxt.state = claimed_now ? FRAME_CLUSTER : FRAME_CLAIM;
+          end else begin
+            frame_nxt.state = (frame_r.hits_left == '0) ? FRAME_TRAILER : FRAME_SINGLES;
+          end
         end
       end
 
@@ -549,36 +520,12 @@ module fv_cluster_reader
       end
 
       FRAME_CLAIM: begin
-        o_claim = 1'b1;
-        if (i_grant) begin
-          frame_nxt.bank  = i_grant_bank;
-          frame_nxt.state = FRAME_LOAD;
+        if (claimed_now) begin
+          frame_nxt.state = FRAME_CLUSTER;
         end
       end
 
-      FRAME_LOAD: begin
-        if (response_valid) begin
-          o_insert[frame_r.bank] = !response.uncorrectable;
-          response_pop = 1'b1;
-          frame_error = response.uncorrectable;
-          frame_nxt.hits_left = frame_r.hits_left - 1'b1;
-          if (frame_r.hits_left == STORE_PTR_W'(1)) begin
-            frame_nxt.state = FRAME_START;
-          end
-        end
-      end
-
-      // Inserts and the start reach the bank one cycle late, so the start follows the last
-      // insert, and the done flag is read from the cycle after the start has arrived.
-      FRAME_START: begin
-        o_start[frame_r.bank] = 1'b1;
-        frame_nxt.state = FRAME_START_WAIT;
-      end
-
-      FRAME_START_WAIT: begin
-        frame_nxt.state = FRAME_CLUSTER;
-      end
-
+      // The trailer leaves with the done flag when the end word is there.
       FRAME_CLUSTER: begin
         o_record_ready[frame_r.bank] = i_push_ready;
         if (i_push_ready && bank_record_valid) begin
@@ -588,9 +535,20 @@ module fv_cluster_reader
           frame_error = bank_parity_error;
         end else if (bank_done) begin
           o_free[frame_r.bank] = 1'b1;
-          o_count_claim_error = i_claim_error[frame_r.bank];
-          frame_error = i_claim_error[frame_r.bank];
+          o_count_claim_error = bank_claim_error;
+          frame_error = bank_claim_error;
+          frame_nxt.claimed = 1'b0;
+          frame_nxt.position = event_end;
           frame_nxt.state = FRAME_TRAILER;
+          if (i_push_ready && response_valid) begin
+            o_push = 1'b1;
+            o_push_item = trailer_item(event_status);
+            response_pop = 1'b1;
+            job_pop = 1'b1;
+            o_release = 1'b1;
+            o_count_overfull = job.overfull;
+            frame_nxt.state = FRAME_IDLE;
+          end
         end
       end
 
@@ -630,7 +588,11 @@ module fv_cluster_reader
       .o_mismatch(frame_mismatch)
   );
 
-  assign o_insert_hit = response_hit;
+  assign o_claim = claim_now;
+  assign o_claim_start = job_event.start;
+  assign o_claim_hits = CAM_COUNT_W'(job_event.words - STORE_PTR_W'(2));
+  assign o_position_valid = frame_r.position_valid;
+  assign o_position = frame_r.position;
   assign o_time_cut = job_event.time_cut;
   assign o_release_words = job_event.words;
   assign o_idle = (issue_r.state == ISSUE_IDLE) && job_empty && (frame_r.state == FRAME_IDLE)
@@ -642,7 +604,7 @@ module fv_cluster_reader
     if (!i_rst_n) begin
       internal_r <= 1'b0;
     end else if (frame_begin) begin
-      internal_r <= 1'b0;
+      internal_r <= frame_error;
     end else if (frame_error) begin
       internal_r <= 1'b1;
     end
@@ -676,23 +638,28 @@ module fv_cluster_reader
   a_pop_valid_head :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_head_pop |-> i_head_valid);
 
-  a_pop_valid_queue :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_queue_pop |-> i_queue_valid);
-
   a_event_words :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       (o_head_pop && !i_head.uncorrectable && !i_head.entry.run)
       |-> (head_event.words >= STORE_PTR_W'(2)));
+
+  a_claim_hits :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_claim |-> ((o_claim_hits != '0) && (o_claim_hits <= CAM_COUNT_W'(CAM_ENTRIES))));
 
   a_push_has_room :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_push |-> i_push_ready);
 
   a_one_bank_action :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(
-      o_insert
-  ) && $onehot0(
       o_start
-  ) && ((o_insert & o_free) == '0) && ((o_start & o_free) == '0));
+  ) && $onehot0(
+      o_free
+  ) && ((o_start & o_free) == '0));
+
+  a_cluster_claimed :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (frame_r.state == FRAME_CLUSTER) |-> frame_r.claimed);
 
   a_states_legal :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

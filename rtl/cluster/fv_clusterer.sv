@@ -1,4 +1,4 @@
-// Clusterer: CAM banks loaded from the store tap, the event reader and the output FIFO.
+// Clusterer: CAM banks with their allocator, the event reader and the output FIFO.
 module fv_clusterer
   import fv_cluster_pkg::*;
 (
@@ -8,7 +8,7 @@ module fv_clusterer
     // store tap
     input  logic                                     i_tap_valid,
     input  item_kind_e                               i_tap_kind,
-    input  corrected_hit_t                                     i_tap_hit,
+    input  corrected_hit_t                           i_tap_hit,
     // Only the mode of a START is used, the time cut comes back with the event-list entry.
     // verilator lint_off UNUSEDSIGNAL
     input  settings_t                                i_tap_settings,
@@ -37,305 +37,144 @@ module fv_clusterer
     output logic                                     o_mismatch
 );
 
-  localparam int QUEUE_DEPTH = BOUNDARY_DEPTH;
-  localparam int QUEUE_ADDR_W = BOUNDARY_PTR_W - 1;
-  localparam int QUEUE_PTR_W = BOUNDARY_PTR_W;
+  localparam int LATENCY = STORE_READ_LATENCY;
 
-  typedef enum logic [1:0] {
-    OWNER_FREE   = 2'd0,
-    OWNER_TAP    = 2'd1,  // loading from the tap, or loaded and waiting for the reader
-    OWNER_READER = 2'd2
-  } owner_e;
-
-  // One entry per committed event, in commit order
+  // Owner of each store read in flight, the oldest at the top
   typedef struct packed {
-    logic [STORE_ADDR_W-1:0] start;     // address of the start word
-    logic                    loaded;
-    logic [CAM_BANK_W-1:0]   bank;
-    logic                    overfull;  // more than CAM_ENTRIES hits
-  } queue_entry_t;
+    logic [LATENCY-1:0] reader;
+    logic [LATENCY-1:0] fetch;
+  } route_t;
 
-  typedef struct packed {
-    logic                    open;           // an admitted event is on the tap
-    logic                    cluster;        // the open event is in cluster mode
-    logic                    has_bank;
-    logic [CAM_BANK_W-1:0]   bank;
-    logic [CAM_COUNT_W-1:0]  hits;           // hits of the open event, up to CAM_ENTRIES
-    logic                    overfull;
-    logic [STORE_ADDR_W-1:0] write_address;  // follows the store's write pointer
-    logic [STORE_ADDR_W-1:0] event_start;
-  } loader_t;
+  route_t                                 route_r;
+  route_t                                 route_nxt;
+  logic                                   route_mismatch;
+  logic                                   allocator_mismatch;
+  logic                                   reader_mismatch;
+  logic                                   fifo_mismatch;
+  logic           [   CAM_BANKS-1:0]      bank_mismatch;
 
-  typedef struct packed {
-    loader_t                loader;
-    owner_e [CAM_BANKS-1:0] owner;
-    logic [CAM_BANKS-1:0]   insert;
-    logic [CAM_BANKS-1:0]   start;
-    logic [CAM_BANKS-1:0]   clear;
-    logic [QUEUE_PTR_W-1:0] queue_write;
-    logic [QUEUE_PTR_W-1:0] queue_read;
-  } control_t;
+  // reader
+  logic                                   reader_read_valid;
+  logic           [STORE_ADDR_W-1:0]      reader_read_address;
+  logic                                   reader_read_taken;
+  logic                                   reader_response_valid;
+  logic                                   reader_idle;
+  logic                                   claim;
+  logic           [STORE_ADDR_W-1:0]      claim_start;
+  logic           [ CAM_COUNT_W-1:0]      claim_hits;
+  logic                                   grant;
+  logic           [  CAM_BANK_W-1:0]      grant_bank;
+  logic                                   grant_error;
+  logic                                   position_valid;
+  logic           [STORE_ADDR_W-1:0]      position;
+  logic           [   CAM_BANKS-1:0]      reader_free;
+  logic           [   CAM_BANKS-1:0]      reader_start;
+  logic           [  TIME_CUT_W-1:0]      reader_time_cut;
 
-  localparam loader_t LOADER_RESET = '{
-      open: 1'b0,
-      cluster: 1'b0,
-      has_bank: 1'b0,
-      bank: '0,
-      hits: '0,
-      overfull: 1'b0,
-      write_address: '0,
-      event_start: '0
-  };
+  // allocator
+  logic                                   fetch_read_valid;
+  logic           [STORE_ADDR_W-1:0]      fetch_read_address;
+  logic                                   fetch_read_taken;
+  logic                                   fetch_response_valid;
+  logic                                   fetch_abort;
+  logic                                   fetch_busy;
 
-  localparam control_t CONTROL_RESET = '{
-      loader: LOADER_RESET,
-      owner: {CAM_BANKS{OWNER_FREE}},
-      insert: '0,
-      start: '0,
-      clear: '0,
-      queue_write: '0,
-      queue_read: '0
-  };
+  // banks
+  logic           [   CAM_BANKS-1:0]      bank_insert;
+  corrected_hit_t [   CAM_BANKS-1:0]      bank_hit;
+  logic           [   CAM_BANKS-1:0]      bank_start;
+  logic           [   CAM_BANKS-1:0]      bank_clear;
+  logic           [   CAM_BANKS-1:0]      record_valid;
+  record_t        [   CAM_BANKS-1:0]      record;
+  logic           [   CAM_BANKS-1:0][3:0] record_parity;
+  logic           [   CAM_BANKS-1:0]      record_ready;
+  logic           [   CAM_BANKS-1:0]      bank_done;
+  logic           [   CAM_BANKS-1:0]      claim_error;
 
-  control_t                           control_r;
-  control_t                           control_nxt;
-  loader_t                            loader;
-  loader_t                            loader_nxt;
-  logic                               control_mismatch;
-  logic                               reader_mismatch;
-  logic                               fifo_mismatch;
-  logic         [ CAM_BANKS-1:0]      bank_mismatch;
-
-  // reader side
-  logic                               queue_valid;
-  queue_entry_t                       queue_head;
-  logic                               queue_pop;
-  logic                               claim;
-  logic                               grant;
-  logic         [CAM_BANK_W-1:0]      grant_bank;
-  logic         [ CAM_BANKS-1:0]      reader_free;
-  logic         [ CAM_BANKS-1:0]      reader_insert;
-  corrected_hit_t                               reader_hit;
-  logic         [ CAM_BANKS-1:0]      reader_start;
-  logic         [TIME_CUT_W-1:0]      reader_time_cut;
-  logic         [ CAM_BANKS-1:0]      record_valid;
-  record_t      [ CAM_BANKS-1:0]      record;
-  logic         [ CAM_BANKS-1:0][3:0] record_parity;
-  logic         [ CAM_BANKS-1:0]      record_ready;
-  logic         [ CAM_BANKS-1:0]      bank_done;
-  logic         [ CAM_BANKS-1:0]      claim_error;
-  logic                               push;
-  out_item_t                          push_item;
-  logic                               fifo_full;
+  // output
+  logic                                   push;
+  out_item_t                              push_item;
+  logic                                   fifo_full;
   // verilator lint_off UNUSEDSIGNAL
-  logic                               fifo_empty;
+  logic                                   fifo_empty;
   // verilator lint_on UNUSEDSIGNAL
 
-  // BANK CHOICE
-  // The tap may hold at most CAM_BANKS - 1 banks. A reader that needs a bank holds none itself,
-  // so it always finds one once the events ahead of it have left their banks.
-  logic         [ CAM_BANKS-1:0]      bank_free;
-  logic         [  CAM_BANK_W:0]      tap_banks;
-  logic                               tap_choice_valid;
-  logic         [CAM_BANK_W-1:0]      tap_choice;
-  logic                               tap_allocate;
-  logic         [CAM_BANK_W-1:0]      reader_choice;
+  // STORE READ PORT
+  // The reader goes first, its reads are paced by the output. The loader takes the other cycles.
+  assign o_read_valid = reader_read_valid || fetch_read_valid;
+  assign o_read_address = reader_read_valid ? reader_read_address : fetch_read_address;
+  assign reader_read_taken = reader_read_valid && i_read_ready;
+  assign fetch_read_taken = fetch_read_valid && !reader_read_valid && i_read_ready;
 
+  // An aborted load drops the responses of its reads in flight.
   always_comb begin
-    tap_banks = '0;
-    tap_choice_valid = 1'b0;
-    tap_choice = '0;
-    for (int b = 0; b < CAM_BANKS; b++) begin
-      bank_free[b] = (control_r.owner[b] == OWNER_FREE);
-      tap_banks = tap_banks + (CAM_BANK_W + 1)'(control_r.owner[b] == OWNER_TAP);
-    end
-    for (int b = CAM_BANKS - 1; b >= 0; b--) begin
-      if (bank_free[b]) begin
-        tap_choice_valid = 1'b1;
-        tap_choice = CAM_BANK_W'(b);
-      end
-    end
-  end
-
-  // the reader takes a free bank that the tap does not take in the same cycle
-  always_comb begin
-    grant = 1'b0;
-    reader_choice = '0;
-    for (int b = CAM_BANKS - 1; b >= 0; b--) begin
-      if (bank_free[b] && !(tap_allocate && (tap_choice == CAM_BANK_W'(b)))) begin
-        grant = claim;
-        reader_choice = CAM_BANK_W'(b);
-      end
-    end
-  end
-
-  assign grant_bank = reader_choice;
-
-  // TAP LOADER
-  logic         [CAM_BANKS-1:0] tap_free;
-  logic         [CAM_BANKS-1:0] tap_insert;
-  logic                         queue_push;
-  queue_entry_t                 queue_new;
-  logic                         queue_full;
-  logic                         queue_empty;
-
-  assign loader = control_r.loader;
-  assign queue_empty = (control_r.queue_write == control_r.queue_read);
-  assign queue_full = (control_r.queue_write[QUEUE_ADDR_W-1:0]
-      == control_r.queue_read[QUEUE_ADDR_W-1:0])
-      && (control_r.queue_write[QUEUE_ADDR_W] != control_r.queue_read[QUEUE_ADDR_W]);
-
-  always_comb begin
-    loader_nxt = loader;
-    tap_free = '0;
-    tap_insert = '0;
-    tap_allocate = 1'b0;
-    queue_push = 1'b0;
-    queue_new = '{
-        start: loader.event_start,
-        loaded: loader.has_bank,
-        bank: loader.bank,
-        overfull: loader.overfull
-    };
-
-    if (i_tap_valid) begin
-      case (i_tap_kind)
-        ITEM_START: begin
-          // an open event here is a store fault, and its bank is given back
-          if (loader.open && loader.has_bank) begin
-            tap_free[loader.bank] = 1'b1;
-          end
-          loader_nxt.open = 1'b1;
-          loader_nxt.cluster = !i_tap_settings.singles;
-          loader_nxt.has_bank = 1'b0;
-          loader_nxt.hits = '0;
-          loader_nxt.overfull = 1'b0;
-          loader_nxt.event_start = loader.write_address;
-          loader_nxt.write_address = loader.write_address + 1'b1;
-        end
-
-        ITEM_HIT: begin
-          loader_nxt.write_address = loader.write_address + 1'b1;
-          if (loader.open && loader.cluster) begin
-            if (loader.hits == CAM_COUNT_W'(CAM_ENTRIES)) begin
-              loader_nxt.overfull = 1'b1;
-              loader_nxt.has_bank = 1'b0;
-              if (loader.has_bank) begin
-                tap_free[loader.bank] = 1'b1;
-              end
-            end else begin
-              loader_nxt.hits = loader.hits + 1'b1;
-              if (loader.has_bank) begin
-                tap_insert[loader.bank] = 1'b1;
-              end else if ((loader.hits == '0) && tap_choice_valid
-                           && (tap_banks < (CAM_BANK_W + 1)'(CAM_BANKS - 1))) begin
-                tap_allocate = 1'b1;
-                tap_insert[tap_choice] = 1'b1;
-                loader_nxt.has_bank = 1'b1;
-                loader_nxt.bank = tap_choice;
-              end
-            end
-          end
-        end
-
-        ITEM_END: begin
-          loader_nxt.write_address = loader.write_address + 1'b1;
-          loader_nxt.open = 1'b0;
-          loader_nxt.has_bank = 1'b0;
-          queue_push = loader.open && !queue_full;
-        end
-
-        default: begin
-          loader_nxt.write_address = loader.event_start;
-          loader_nxt.open = 1'b0;
-          loader_nxt.has_bank = 1'b0;
-          if (loader.open && loader.has_bank) begin
-            tap_free[loader.bank] = 1'b1;
-          end
-        end
-      endcase
-    end
-  end
-
-  // BANK OWNERS AND BANK COMMANDS
-  always_comb begin
-    control_nxt = control_r;
-    control_nxt.loader = loader_nxt;
-
-    // bank owners
-    for (int b = 0; b < CAM_BANKS; b++) begin
-      if (tap_allocate && (tap_choice == CAM_BANK_W'(b))) begin
-        control_nxt.owner[b] = OWNER_TAP;
-      end
-      if ((grant && (reader_choice == CAM_BANK_W'(b))) || reader_start[b]) begin
-        control_nxt.owner[b] = OWNER_READER;
-      end
-      if (tap_free[b] || reader_free[b]) begin
-        control_nxt.owner[b] = OWNER_FREE;
-      end
-    end
-
-    // Inserts, starts and clears reach the banks one cycle late, in the order they were made.
-    control_nxt.insert = tap_insert | reader_insert;
-    control_nxt.start  = reader_start;
-    control_nxt.clear  = tap_free | reader_free;
-
-    if (queue_push) begin
-      control_nxt.queue_write = control_r.queue_write + 1'b1;
-    end
-    if (queue_pop) begin
-      control_nxt.queue_read = control_r.queue_read + 1'b1;
+    route_nxt.reader = {route_r.reader[LATENCY-2:0], reader_read_taken};
+    route_nxt.fetch  = {route_r.fetch[LATENCY-2:0], fetch_read_taken};
+    if (fetch_abort) begin
+      route_nxt.fetch = '0;
     end
   end
 
   fv_tmr_reg #(
-      .WIDTH      ($bits(control_t)),
-      .RESET_VALUE(CONTROL_RESET)
-  ) u_control (
+      .WIDTH($bits(route_t))
+  ) u_route (
       .i_clk     (i_clk),
       .i_rst_n   (i_rst_tmr_n),
-      .i_d       (control_nxt),
-      .o_q       (control_r),
-      .o_mismatch(control_mismatch)
+      .i_d       (route_nxt),
+      .o_q       (route_r),
+      .o_mismatch(route_mismatch)
   );
 
-  // BANK INPUT REGISTERS
-  corrected_hit_t [ CAM_BANKS-1:0] insert_hit_r;
+  assign reader_response_valid = i_response_valid && route_r.reader[LATENCY-1];
+  assign fetch_response_valid  = i_response_valid && route_r.fetch[LATENCY-1];
+
+  // BANK ALLOCATOR
+  fv_bank_allocator u_allocator (
+      .i_clk           (i_clk),
+      .i_rst_n         (i_rst_n),
+      .i_rst_tmr_n     (i_rst_tmr_n),
+      .i_tap_valid     (i_tap_valid),
+      .i_tap_kind      (i_tap_kind),
+      .i_tap_hit       (i_tap_hit),
+      .i_tap_singles   (i_tap_settings.singles),
+      .i_claim         (claim),
+      .i_claim_start   (claim_start),
+      .i_claim_hits    (claim_hits),
+      .o_grant         (grant),
+      .o_grant_bank    (grant_bank),
+      .o_grant_error   (grant_error),
+      .i_position_valid(position_valid),
+      .i_position      (position),
+      .i_free          (reader_free),
+      .i_start         (reader_start),
+      .i_reader_idle   (reader_idle),
+      .i_head_valid    (i_head_valid),
+      .o_read_valid    (fetch_read_valid),
+      .o_read_address  (fetch_read_address),
+      .i_read_taken    (fetch_read_taken),
+      .i_response_valid(fetch_response_valid),
+      .i_response      (i_response),
+      .o_abort         (fetch_abort),
+      .o_busy          (fetch_busy),
+      .o_insert        (bank_insert),
+      .o_insert_hit    (bank_hit),
+      .o_start         (bank_start),
+      .o_clear         (bank_clear),
+      .o_mismatch      (allocator_mismatch)
+  );
+
+  // The time cut goes with the start, one cycle late like every bank command.
   logic [TIME_CUT_W-1:0] time_cut_r;
 
   always_ff @(posedge i_clk) begin
-    for (int b = 0; b < CAM_BANKS; b++) begin
-      if (tap_insert[b]) begin
-        insert_hit_r[b] <= i_tap_hit;
-      end else if (reader_insert[b]) begin
-        insert_hit_r[b] <= reader_hit;
-      end
-    end
     if (reader_start != '0) begin
       time_cut_r <= reader_time_cut;
     end
   end
 
-  // LOADED-BANK QUEUE
-  fv_ram_flop #(
-      .DEPTH      (QUEUE_DEPTH),
-      .WIDTH      ($bits(queue_entry_t)),
-      .READ_PORTS (1),
-      .WRITE_PORTS(1)
-  ) u_queue (
-      .i_clk          (i_clk),
-      .i_write        (queue_push),
-      .i_write_address(control_r.queue_write[QUEUE_ADDR_W-1:0]),
-      .i_wdata        (queue_new),
-      .i_read_address (control_r.queue_read[QUEUE_ADDR_W-1:0]),
-      .o_rdata        (queue_head)
-  );
-
-  assign queue_valid = !queue_empty;
-
   // CAM BANKS
   for (genvar b = 0; b < CAM_BANKS; b++) begin : g_bank
-    // The load count is visible in the bank itself, the reader works from its own counts.
+    // The allocator keeps its own hit counts.
     // verilator lint_off UNUSEDSIGNAL
     logic [CAM_COUNT_W-1:0] count;
     // verilator lint_on UNUSEDSIGNAL
@@ -344,11 +183,11 @@ module fv_clusterer
         .i_clk          (i_clk),
         .i_rst_n        (i_rst_n),
         .i_rst_tmr_n    (i_rst_tmr_n),
-        .i_clear        (control_r.clear[b]),
-        .i_insert       (control_r.insert[b]),
-        .i_hit          (insert_hit_r[b]),
+        .i_clear        (bank_clear[b]),
+        .i_insert       (bank_insert[b]),
+        .i_hit          (bank_hit[b]),
         .o_count        (count),
-        .i_start        (control_r.start[b]),
+        .i_start        (bank_start[b]),
         .i_time_cut     (time_cut_r),
         .o_record_valid (record_valid[b]),
         .o_record       (record[b]),
@@ -368,26 +207,23 @@ module fv_clusterer
       .i_head_valid       (i_head_valid),
       .i_head             (i_head),
       .o_head_pop         (o_head_pop),
-      .i_queue_valid      (queue_valid),
-      .i_queue_start      (queue_head.start),
-      .i_queue_loaded     (queue_head.loaded),
-      .i_queue_bank       (queue_head.bank),
-      .i_queue_overfull   (queue_head.overfull),
-      .o_queue_pop        (queue_pop),
-      .o_read_valid       (o_read_valid),
-      .o_read_address     (o_read_address),
+      .o_read_valid       (reader_read_valid),
+      .o_read_address     (reader_read_address),
       .i_read_ready       (i_read_ready),
-      .i_response_valid   (i_response_valid),
+      .i_response_valid   (reader_response_valid),
       .i_response         (i_response),
       .o_release          (o_release),
       .o_release_words    (o_release_words),
-      .o_idle             (o_idle),
+      .o_idle             (reader_idle),
       .o_claim            (claim),
+      .o_claim_start      (claim_start),
+      .o_claim_hits       (claim_hits),
       .i_grant            (grant),
       .i_grant_bank       (grant_bank),
+      .i_grant_error      (grant_error),
+      .o_position_valid   (position_valid),
+      .o_position         (position),
       .o_free             (reader_free),
-      .o_insert           (reader_insert),
-      .o_insert_hit       (reader_hit),
       .o_start            (reader_start),
       .o_time_cut         (reader_time_cut),
       .i_record_valid     (record_valid),
@@ -405,6 +241,9 @@ module fv_clusterer
       .o_mismatch         (reader_mismatch)
   );
 
+  // The store takes back the words of a lost entry only when no load reads them.
+  assign o_idle = reader_idle && !fetch_busy;
+
   // OUTPUT FIFO
   fv_output_fifo u_output (
       .i_clk      (i_clk),
@@ -420,48 +259,21 @@ module fv_clusterer
       .o_mismatch (fifo_mismatch)
   );
 
-  assign o_mismatch = control_mismatch || reader_mismatch || fifo_mismatch || (bank_mismatch != '0);
+  assign o_mismatch = route_mismatch || allocator_mismatch || reader_mismatch || fifo_mismatch
+      || (bank_mismatch != '0);
 
   // ASSERTIONS
 `ifndef SYNTHESIS
-  for (genvar b = 0; b < CAM_BANKS; b++) begin : g_bank_check
-    a_bank_one_action :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(
-        {control_r.insert[b], control_r.start[b], control_r.clear[b]}
-    ));
-
-    a_reader_insert_owned :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        (reader_insert[b] || reader_start[b]) |-> (control_r.owner[b] != OWNER_FREE));
-
-    a_free_owned :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        (tap_free[b] || reader_free[b]) |-> (control_r.owner[b] != OWNER_FREE));
-
-    a_owner_legal :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        control_r.owner[b] inside {OWNER_FREE, OWNER_TAP, OWNER_READER});
-  end
-
-  a_tap_one_free_bank_left :
+  a_response_routed :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      tap_banks <= (CAM_BANK_W + 1)'(CAM_BANKS - 1));
+      (route_r.reader[LATENCY-1] || route_r.fetch[LATENCY-1]) |-> i_response_valid);
 
-  a_queue_has_room :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      (i_tap_valid && (i_tap_kind == ITEM_END)) |-> !queue_full);
+  a_one_owner :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (route_r.reader & route_r.fetch) == '0);
 
-  a_tap_framed :
+  a_read_held_until_taken :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      (i_tap_valid && (i_tap_kind != ITEM_START)) |-> control_r.loader.open);
-
-  a_tap_start_closed :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      (i_tap_valid && (i_tap_kind == ITEM_START)) |-> !control_r.loader.open);
-
-  a_claim_granted_single :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      !(grant && tap_allocate && (reader_choice == tap_choice)));
+      (o_read_valid && !i_read_ready) |=> o_read_valid);
 
   a_inputs_known :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !$isunknown(

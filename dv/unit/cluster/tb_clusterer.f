@@ -5,5 +5,6 @@ rtl/common/fv_ram_flop.sv
 rtl/cluster/fv_cam_bank.sv
 rtl/cluster/fv_output_fifo.sv
 rtl/cluster/fv_cluster_reader.sv
+rtl/cluster/fv_bank_allocator.sv
 rtl/cluster/fv_clusterer.sv
 dv/unit/cluster/tb_clusterer.sv

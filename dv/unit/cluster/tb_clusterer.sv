@@ -14,7 +14,7 @@ module tb_clusterer;
   import fv_pkg::TOT_W;
 
   localparam int HALF_PERIOD = 6;
-  localparam longint WATCHDOG_CYCLES = 600_000;
+  localparam longint WATCHDOG_CYCLES = 1_000_000;
   localparam int READ_LATENCY = STORE_READ_LATENCY;
 
   // DUT SIGNALS
@@ -338,6 +338,27 @@ module tb_clusterer;
     queue_event(ev);
   endfunction
 
+  // Hits two pixels apart, on two crossings, so that no two of them cluster
+  function automatic tb_event isolated_event(input int count);
+    tb_event ev;
+    ev = new_event(0, 1'b0);
+    for (int h = 0; h < count; h++) begin
+      corrected_hit_t hit;
+      hit = random_hit(16);
+      hit.column = COLUMN_W'((h % 8) * 2);
+      hit.row = ROW_W'((h / 8) * 2 % 16);
+      hit.offset = OFFSET_W'(h / 64);
+      ev.hits.push_back(hit);
+    end
+    ev.finish.hit_count = FRAME_COUNT_W'(count);
+    return ev;
+  endfunction
+
+  // Input cycles of a frame on the link: header, hits and trailer, three words each
+  function automatic int link_cycles(input tb_event ev);
+    return 3 * (ev.hits.size() + 2);
+  endfunction
+
   // STORE MODEL
   store_data_t    memory                                                 [ STORE_DEPTH];
   bit             word_bad                                               [ STORE_DEPTH];
@@ -352,6 +373,14 @@ module tb_clusterer;
   bit             framer_pace = 1'b0;  // take one item every third cycle
   int             pace_count = 0;
   bit             consumer_on = 1'b1;
+  bit             link_pace = 1'b0;  // tap items spaced like input words at one per cycle
+  int             link_gap = 0;  // cycles before the next START
+  int             drops = 0;  // events that found no room when their header arrived
+  int             backlog_worst = 0;  // store words in use
+  int             mix_gap_cycles = 0;  // consumer ready, engine busy, no item
+  bit             upset_expected = 1'b0;
+  int             mismatch_cycles = 0;
+  bit             lost_had_bank = 1'b0;
 
   // tap stream of the event being written
   tb_event        current;
@@ -402,7 +431,8 @@ module tb_clusterer;
       tap_hit = '0;
       tap_settings = '0;
       write_cycle = 1'b0;
-      if ((current == null) && (script.size() != 0)) begin
+      if (link_gap != 0) link_gap--;
+      if ((current == null) && (script.size() != 0) && (link_gap == 0)) begin
         if (script[0].run || (script[0].bad_head && script[0].hits.size() == 0)) begin
           // runs and lost runs enter the list with no tap
           if (event_list.size() < BOUNDARY_DEPTH) begin
@@ -419,6 +449,13 @@ module tb_clusterer;
           current  = script.pop_front();
           tap_step = 0;
           tap_wait = 0;
+        end else if (link_pace) begin
+          // the real store would drop or truncate this frame, so it counts as a failure
+          drops++;
+          error($sformatf("no room for a frame of %0d hits: %0d words in use, %0d entries",
+                          script[0].hits.size(), write_pointer - free_pointer,
+                          event_list.size()));
+          link_gap = 3;
         end
       end
       if ((current != null) && (tap_wait != 0)) begin
@@ -431,7 +468,7 @@ module tb_clusterer;
           tap_settings = current.settings;
           event_start = write_pointer;
           write_word(word_of(WORD_START, STORE_BODY_W'(current.header)), current.bad_start);
-          tap_wait = 1;
+          tap_wait = link_pace ? 2 : 1;
           tap_step++;
         end else if (tap_step < 0) begin
           tap_kind = ITEM_DISCARD;
@@ -451,6 +488,7 @@ module tb_clusterer;
         end else begin
           boundary_head_t entry;
           tap_kind = ITEM_END;
+          if (current.bad_head && dut.u_allocator.tap.has_bank) lost_had_bank = 1'b1;
           write_word(word_of(WORD_END, STORE_BODY_W'(current.finish)), current.bad_end);
           committed_pointer = write_pointer;
           entry = '0;
@@ -463,7 +501,8 @@ module tb_clusterer;
           entry.uncorrectable = current.bad_head;
           event_list.push_back(entry);
           tap_wait = 2;
-          current  = null;
+          if (link_pace) link_gap = 3;
+          current = null;
         end
       end
 
@@ -493,6 +532,10 @@ module tb_clusterer;
       response_pending[0] = read_valid && read_ready;
       response_address[0] = int'(read_address);
 
+      // Recovery of words lost with an uncorrectable entry. The store decides it on the list as it
+      // stands before a pop in the same cycle.
+      if ((event_list.size() == 0) && idle && (current == null)) free_pointer = committed_pointer;
+
       if (head_pop) begin
         if (!head_valid) error("head popped from an empty event list");
         else void'(event_list.pop_front());
@@ -512,8 +555,6 @@ module tb_clusterer;
         releases_seen++;
       end
 
-      // recovery of words lost with an uncorrectable entry
-      if ((event_list.size() == 0) && idle && (current == null)) free_pointer = committed_pointer;
 
       // OUTPUT
       if (framer_pace) begin
@@ -546,13 +587,35 @@ module tb_clusterer;
         items_seen++;
       end
 
-      if (dut.claim && dut.grant) store_loads++;
+      if (dut.u_allocator.fetch_taken != 0) store_loads++;
+      if (write_pointer - free_pointer > backlog_worst) backlog_worst = write_pointer - free_pointer;
+      if (framer_pace && out_ready && !out_valid
+          && ((event_list.size() != 0) || !idle)) begin
+        mix_gap_cycles++;
+      end
+      if (mismatch) mismatch_cycles++;
       if (count_overfull) overfull_seen++;
       parity_seen += int'(count_cam_parity);
       if (count_claim_error) claim_errors_seen++;
-      if (mismatch) error("copy mismatch without an upset");
+      if (mismatch && !upset_expected) error("copy mismatch without an upset");
     end
   end
+
+  // Generate indices must be constant in a hierarchical name.
+  task automatic flip_bank_bit(input int bank, input int copy, input int index);
+    case (bank)
+      0: dut.u_allocator.g_bank[0].u_state.copy_r[copy][index] =
+          ~dut.u_allocator.g_bank[0].u_state.copy_r[copy][index];
+      1: dut.u_allocator.g_bank[1].u_state.copy_r[copy][index] =
+          ~dut.u_allocator.g_bank[1].u_state.copy_r[copy][index];
+      default: dut.u_allocator.g_bank[2].u_state.copy_r[copy][index] =
+          ~dut.u_allocator.g_bank[2].u_state.copy_r[copy][index];
+    endcase
+  endtask
+
+  task automatic flip_queue_bit(input int slot, input int index);
+    dut.u_allocator.u_queue.memory[slot][index] = ~dut.u_allocator.u_queue.memory[slot][index];
+  endtask
 
   // SCENARIO CONTROL
   task automatic wait_drained(input string name);
@@ -766,6 +829,153 @@ module tb_clusterer;
     end
     framer_pace = 1'b0;
     read_stall_percent = 20;
+
+    // THROUGHPUT MIXES
+    // Frames arrive at one input word per cycle and the consumer takes an item every third
+    // cycle, as the framer does, so each mix has no slack beyond what its clusters save.
+    read_stall_percent = 0;
+    framer_pace = 1'b1;
+    link_pace = 1'b1;
+    for (int mix = 0; mix < 7; mix++) begin
+      string name;
+      int    input_cycles;
+      int    period;
+      longint start_cycle;
+      before_errors = errors;
+      drops = 0;
+      backlog_worst = 0;
+      mix_gap_cycles = 0;
+      input_cycles = 0;
+      period = 0;
+      case (mix)
+        0: name = "100 isolated and header-only alternating";
+        1: name = "128, 1, 1, 128 repeated";
+        2: name = "128, 2, 2, 128 repeated";
+        3: name = "128 then 40 one-hit frames";
+        4: name = "random sizes 0 to 128";
+        5: name = "all 128";
+        default: name = "all one-hit";
+      endcase
+      start_cycle = cycle;
+      while (input_cycles < 20_000) begin
+        case (mix)
+          0: ev = (period % 2 == 0) ? isolated_event(100) : new_event(0, 1'b0);
+          1: ev = ((period % 4 == 0) || (period % 4 == 3)) ? isolated_event(128)
+                 : new_event(1, 1'b0);
+          2: ev = ((period % 4 == 0) || (period % 4 == 3)) ? isolated_event(128)
+                 : new_event(2, 1'b0);
+          3: ev = (period % 41 == 0) ? isolated_event(128) : new_event(1, 1'b0);
+          4: ev = new_event(below(129), 1'b0);
+          5: ev = isolated_event(128);
+          default: ev = new_event(1, 1'b0);
+        endcase
+        input_cycles += link_cycles(ev);
+        queue_event(ev);
+        period++;
+      end
+      wait_drained(name);
+      $display("mix %s: %0d frames in %0d cycles, worst backlog %0d store words, %0d gap cycles",
+               name, period, cycle - start_cycle, backlog_worst, mix_gap_cycles);
+      if (drops != 0) error($sformatf("%0d frames found no room", drops));
+      check_case(name, before_errors);
+    end
+    link_pace = 1'b0;
+
+    // HANG CASES
+    // The first pass keeps the consumer ready, the second stops it for 40 us with the same
+    // traffic and then lets it run.
+    for (int pass = 0; pass < 2; pass++) begin
+      before_errors = errors;
+      queue_event(isolated_event(128));
+      for (int e = 0; e < 40; e++) queue_event(new_event(1, 1'b0));
+      for (int e = 0; e < 20; e++) begin
+        queue_event(chance(30) ? isolated_event(128) : new_event(below(40), 1'b0));
+      end
+      if (pass == 1) stall_consumer(3200);
+      wait_drained("128-hit frame and one-hit frames");
+      check_case((pass == 0) ? "128 then 40 one-hit frames, no hang"
+                 : "the same with the consumer stopped for 40 us", before_errors);
+    end
+    framer_pace = 1'b0;
+    read_stall_percent = 20;
+
+    // UPSETS
+    // An uncorrectable head of an event that holds a bank: the bank is freed once the reader
+    // passes the event.
+    before_errors = errors;
+    lost_had_bank = 1'b0;
+    queue_event(new_event(6, 1'b0));
+    ev = new_event(12, 1'b0);
+    ev.bad_head = 1'b1;
+    queue_event(ev);
+    for (int e = 0; e < 4; e++) queue_event(new_event(3 + below(20), 1'b0));
+    wait_drained("lost event with a bank");
+    if (!lost_had_bank) error("the lost event had no bank, the case tests nothing");
+    for (int b = 0; b < CAM_BANKS; b++) begin
+      if (dut.u_allocator.bank_r[b].state != 0) error($sformatf("bank %0d not freed", b));
+    end
+    check_case("uncorrectable head of an event with a bank", before_errors);
+
+    // Tag upsets while banks wait: one copy is outvoted, a tag changed in every copy makes the
+    // reader load the event again.
+    for (int copies = 1; copies <= 3; copies += 2) begin
+      int flipped;
+      before_errors = errors;
+      consumer_on = 1'b0;
+      for (int e = 0; e < 8; e++) queue_event(new_event(20 + below(20), 1'b0));
+      while ((script.size() != 0) || (current != null)) @(posedge clk);
+      repeat (10) @(posedge clk);
+      @(negedge clk);
+      upset_expected = 1'b1;
+      mismatch_cycles = 0;
+      flipped = 0;
+      for (int b = 0; b < CAM_BANKS; b++) begin
+        if (dut.u_allocator.bank_r[b].state == 2) begin  // loaded from the tap
+          int index;
+          index = 1 + CAM_COUNT_W + below(STORE_ADDR_W);
+          for (int k = 0; k < copies; k++) flip_bank_bit(b, k, index);
+          flipped++;
+        end
+      end
+      repeat (3) @(posedge clk);
+      upset_expected = 1'b0;
+      if (flipped == 0) error("no waiting bank to upset");
+      if ((copies == 1) && (mismatch_cycles == 0)) error("copy upset without a mismatch");
+      if ((copies == 3) && (mismatch_cycles != 0)) error("mismatch after an upset of every copy");
+      consumer_on = 1'b1;
+      wait_drained("bank tag upsets");
+      check_case((copies == 1) ? "flipped bank tag copy" : "bank tag flipped in every copy",
+                 before_errors);
+    end
+
+    // Upsets of look-ahead queue entries: a wrong start or hit count must not reach a frame.
+    before_errors = errors;
+    consumer_on = 1'b0;
+    for (int e = 0; e < 10; e++) queue_event(new_event(20 + below(20), 1'b0));
+    while ((script.size() != 0) || (current != null)) @(posedge clk);
+    repeat (10) @(posedge clk);
+    @(negedge clk);
+    begin
+      int scan;
+      int write;
+      int entries;
+      scan = int'(dut.u_allocator.control_r.queue_scan);
+      write = int'(dut.u_allocator.control_r.queue_write);
+      entries = (write - scan + 128) % 128;
+      $display("look-ahead entries waiting: %0d", entries);
+      if (entries < 3) error("too few queue entries to upset");
+      for (int i = 0; i < entries; i++) begin
+        int slot;
+        int index;
+        slot = (scan + i) % 64;
+        // start for the even ones, hit count for the odd ones
+        index = (i % 2 == 0) ? 1 + CAM_COUNT_W + below(STORE_ADDR_W) : 1 + below(CAM_COUNT_W);
+        flip_queue_bit(slot, index);
+      end
+    end
+    consumer_on = 1'b1;
+    wait_drained("queue entry upsets");
+    check_case("flipped look-ahead queue entries", before_errors);
 
     // totals
     if (expected.releases.size() != 0) error("events not released");
