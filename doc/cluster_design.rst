@@ -173,22 +173,34 @@ Clusterer
 ---------
 
 ``fv_clusterer`` takes events from the event list in order and sends output items
-(``out_item_t``: a header, records, a trailer) through a 32-entry FIFO to the framer. It has three
-CAM banks (``fv_cam_bank``) of 128 entries.
+(``out_item_t``: a header, records, a trailer) through a 64-entry FIFO to the framer. It has three
+CAM banks (``fv_cam_bank``) of 128 entries, handed out by ``fv_bank_allocator``, and the event
+reader ``fv_cluster_reader``.
 
-A bank is given to an event at the event's first hit on the tap, if one is free, and the hits are
-inserted as they arrive. An event without hits takes no bank. ``ITEM_DISCARD`` frees the bank. At
-the 129th hit the bank is given up and the event will be read again from the store. A small queue in
-commit order tells the reader which bank, if any, holds each committed event.
+Each bank carries a triplicated state (free, loading from the tap, loaded from the tap, loading
+from the store, loaded from the store, clustering), the store address of its event's start word
+(its tag) and its hit count. A bank is given to a cluster-mode event at its first hit on the tap:
+a free bank, or else the waiting bank with the fewest hits if it holds at most 16 (``EVICT_HITS``).
+The hits are then inserted as they arrive. An event without hits takes no bank, ``ITEM_DISCARD``
+frees the bank, and at the 129th hit the bank is given up. A look-ahead loader keeps its own queue
+of committed events, fed by the tap, and loads cluster-mode events without a bank from the store,
+in commit order, into free banks, working ahead of the reader so that a load overlaps the output
+of the frames before it. The reader uses a bank only when its tag and hit count equal those of the
+event-list entry, so a lost entry or a flipped queue entry never lends one event's clusters to
+another. Banks and queue entries of events that the reader has passed are freed. If the reader
+needs a bank and none is free, it takes the waiting bank of a later event, or the one the tap is
+loading, so later events can never block it.
 
 For each event-list entry the reader:
 
 #. for a dropped run, sends a header-only frame per L1ID;
 #. reads the start word and sends the header;
-#. if the event is loaded in a bank, starts that bank's clustering; if it has more than 128 hits or
-   single-hit mode, reads every hit word and sends it as a single-hit record; otherwise it loads a
-   free bank from the store, then clusters it;
+#. for an event in single-hit mode or with more than 128 hits, reads every hit word and sends it as
+   a single-hit record; otherwise it claims the loaded bank, loading one first if no bank holds the
+   event, and passes on its records;
 #. reads the end word and sends the trailer's status, then releases the event's words.
+
+An uncorrectable entry gives one frame with a zero header and status bit 15 only.
 
 The reader reads the next event's start word while the framer still sends the records of the one
 before, so header-only frames follow each other without gaps.
