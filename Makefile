@@ -130,6 +130,8 @@ TEST_RESULTS := \
 # The top-level testbench adds the result of its default suite.
 include dv/tb/top.mk
 include dv/cluster/model/model.mk
+include dv/cluster/tb/cluster.mk
+include dv/cluster/chain/chain.mk
 include dv/coverage/coverage.mk
 
 # Result words: PASS, FAIL (the test failed), BUILD (it did not build), TIMEOUT.
