@@ -249,7 +249,11 @@ sets bit 15. An uncorrectable hit word gives no record. The header and the statu
 an uncorrectable start or end word are sent as read.
 
 Frames leave in the order in which their headers arrived, one per kept event, and an output frame
-is never longer than its input frame.
+is never longer than its input frame. A truncated frame holds at most one record per input hit.
+
+The readout chip never sends two hits of one pixel in one crossing. Should a frame hold such hits
+next to a seed, the seed claims them all, the record has one mask bit for them, its TOT sum takes
+only one of them, and the claim check sets status bit 15 and steps the claim-error counter.
 
 Event store, truncation and dropped events
 ------------------------------------------
@@ -293,8 +297,9 @@ Registers
 The I2C target is the readout chip's (Fairview-ROC interface specification, Registers) with the
 device address ``0b1101`` followed by ``i_i2c_address``. Registers are 16 bits wide at 16-bit
 addresses. Bits outside a field are ignored in writes and read as 0. Every configuration register
-is triplicated and refreshed in every cycle. A write is applied in the cycle after the I2C target
-takes its low data byte.
+is triplicated and refreshed in every cycle. A write takes effect in cycle ``n + 8``, where ``n`` is
+the cycle at whose end SCL is first sampled low after the last bit of the low data byte, as in the
+readout chip.
 
 =========  ================  ====  ==========  ==================================================
 Address    Name              R/W   Reset       Fields
@@ -367,7 +372,8 @@ n    Counter             Steps once per
 15   claim errors        event whose claim count disagreed with its hits
 ===  ==================  ==============================================================
 
-Counters read by the tests are read after the traffic has drained, since an occurrence is counted
+Counters 7 and 8 count only hits and events that reached the store. Counters read by the tests
+are read after the traffic has drained, since an occurrence is counted
 up to a few hundred cycles after the words that caused it.
 
 Requests that meet
