@@ -252,8 +252,8 @@ Frames leave in the order in which their headers arrived, one per kept event, an
 is never longer than its input frame. A truncated frame holds at most one record per input hit.
 
 The readout chip never sends two hits of one pixel in one crossing. Should a frame hold such hits
-next to a seed, the seed claims them all, the record has one mask bit for them, its TOT sum takes
-only one of them, and the claim check sets status bit 15 and steps the claim-error counter.
+next to a seed, the seed claims them all, the record has one mask bit for them and its TOT sum is
+not defined, and the claim check sets status bit 15 and steps the claim-error counter.
 
 Event store, truncation and dropped events
 ------------------------------------------
