@@ -58,4 +58,18 @@ $(CLUSTER_RESULT): $(CLUSTER_DEPENDS) FORCE
 
 TEST_RESULTS += $(CLUSTER_RESULT)
 
+# One test alone, as the mutant runs name it: $(CLUSTER_BUILD)/test/NAME.result
+$(CLUSTER_BUILD)/test/%.result: $(CLUSTER_DEPENDS) FORCE
+	@mkdir -p $(@D)
+	@if $(MAKE) -f dv/cluster/tb/cluster.mk cluster-build CLUSTER_BUILD=$(CLUSTER_BUILD) \
+	    > $(@D)/$*.build.log 2>&1; then \
+	  status=0; timeout $(CLUSTER_TIMEOUT) $(CLUSTER_BINARY) $* > $(@D)/$*.log 2>&1 || \
+	    status=$$?; \
+	  if [ $$status -eq 0 ]; then echo "PASS cluster/$*" > $@; \
+	  elif [ $$status -eq 124 ]; then echo "TIMEOUT cluster/$* (see $(@D)/$*.log)" > $@; \
+	  else echo "FAIL cluster/$* (exit $$status, see $(@D)/$*.log)" > $@; fi; \
+	else \
+	  echo "BUILD cluster/$* (see $(@D)/$*.build.log)" > $@; \
+	fi
+
 FORCE:
