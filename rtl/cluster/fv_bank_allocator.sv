@@ -105,6 +105,21 @@ module fv_bank_allocator
     logic [CAM_BANK_W-1:0] bank;
   } pick_t;
 
+  // Scanned entry, registered with the pointer it was read at
+  typedef struct packed {
+    logic                    valid;
+    logic [QUEUE_PTR_W-1:0]  pointer;
+    logic [STORE_ADDR_W-1:0] start;
+    logic [CAM_COUNT_W-1:0]  hits;
+    logic                    unusable;  // an upset may leave a hit count that no bank can take
+  } ahead_t;
+
+  // Bank order and reader distance, worked out from each cycle's state for the next cycle
+  typedef struct packed {
+    logic [CAM_BANKS-1:0]                behind;  // tag behind the reader
+    logic [CAM_BANKS-1:0][CAM_BANKS-1:0] order;   // [a][b]: bank a is evicted ahead of bank b
+  } view_t;
+
   localparam tap_t TAP_RESET = '{
       open: 1'b0,
       cluster: 1'b0,
@@ -139,6 +154,12 @@ module fv_bank_allocator
 
   control_t                 control_r;
   control_t                 control_nxt;
+  view_t                    view_r;
+  ahead_t   [          1:0] ahead_r;  // entries at the scan pointer and the one after
+  ahead_t   [          1:0] ahead_nxt;
+  logic                     ahead_mismatch;
+  view_t                    view_nxt;
+  logic                     view_mismatch;
   bank_t    [CAM_BANKS-1:0] bank_r;
   bank_t    [CAM_BANKS-1:0] bank_nxt;
   logic                     control_mismatch;
@@ -161,24 +182,14 @@ module fv_bank_allocator
     return pick;
   endfunction
 
-  // Fewest hits first, then the newest event, which the reader needs last
+  // Evict the bank of the set that goes ahead of every other member
   function automatic pick_t pick_victim(input logic [CAM_BANKS-1:0] set,
-                                        input bank_t [CAM_BANKS-1:0] banks,
-                                        input logic [STORE_ADDR_W-1:0] write_address);
-    pick_t                    pick;
-    logic  [ CAM_COUNT_W-1:0] best_hits;
-    logic  [STORE_ADDR_W-1:0] best_age;
-    logic  [STORE_ADDR_W-1:0] age;
+                                        input logic [CAM_BANKS-1:0][CAM_BANKS-1:0] order);
+    pick_t pick;
     pick = '0;
-    best_hits = '1;
-    best_age = '1;
-    for (int b = 0; b < CAM_BANKS; b++) begin
-      age = write_address - banks[b].tag;
-      if (set[b] && (!pick.valid || (banks[b].hits < best_hits)
-                     || ((banks[b].hits == best_hits) && (age < best_age)))) begin
+    for (int b = CAM_BANKS - 1; b >= 0; b--) begin
+      if (set[b] && ((~set | order[b]) == '1)) begin
         pick = '{valid: 1'b1, bank: CAM_BANK_W'(b)};
-        best_hits = banks[b].hits;
-        best_age = age;
       end
     end
     return pick;
@@ -197,28 +208,33 @@ module fv_bank_allocator
   endfunction
 
   // LOOK-AHEAD QUEUE
-  queue_entry_t queue_new;
+  queue_entry_t                    queue_new;
   // Only the start of the head entry is read.
   // verilator lint_off UNUSEDSIGNAL
-  queue_entry_t queue_head;
+  queue_entry_t                    queue_head;
   // verilator lint_on UNUSEDSIGNAL
-  queue_entry_t queue_entry;
-  logic         queue_push;
-  logic         queue_pop;
-  logic         queue_empty;
-  logic         queue_full;
-  logic         scan_valid;
+  queue_entry_t [             1:0] queue_scanned;
+  logic                            queue_push;
+  logic                            queue_pop;
+  logic                            queue_empty;
+  logic                            queue_full;
+  logic                            scan_valid;
+  logic         [ QUEUE_PTR_W-1:0] scan_next;
+  logic                            scan_ready;  // a registered entry is the one at the scan pointer
+  logic         [STORE_ADDR_W-1:0] scan_start;
+  logic         [ CAM_COUNT_W-1:0] scan_hits;
 
   assign queue_empty = (control_r.queue_write == control_r.queue_read);
   assign queue_full = (control_r.queue_write[QUEUE_ADDR_W-1:0]
       == control_r.queue_read[QUEUE_ADDR_W-1:0])
       && (control_r.queue_write[QUEUE_ADDR_W] != control_r.queue_read[QUEUE_ADDR_W]);
   assign scan_valid = (control_r.queue_scan != control_r.queue_write);
+  assign scan_next = control_r.queue_scan + 1'b1;
 
   fv_ram_flop #(
       .DEPTH      (QUEUE_DEPTH),
       .WIDTH      ($bits(queue_entry_t)),
-      .READ_PORTS (2),
+      .READ_PORTS (3),
       .WRITE_PORTS(1)
   ) u_queue (
       .i_clk(i_clk),
@@ -226,22 +242,110 @@ module fv_bank_allocator
       .i_write_address(control_r.queue_write[QUEUE_ADDR_W-1:0]),
       .i_wdata(queue_new),
       .i_read_address({
-        control_r.queue_scan[QUEUE_ADDR_W-1:0], control_r.queue_read[QUEUE_ADDR_W-1:0]
+        scan_next[QUEUE_ADDR_W-1:0],
+        control_r.queue_scan[QUEUE_ADDR_W-1:0],
+        control_r.queue_read[QUEUE_ADDR_W-1:0]
       }),
-      .o_rdata({queue_entry, queue_head})
+      .o_rdata({queue_scanned, queue_head})
   );
 
-  // BANK VIEW
+  // SCAN STAGE
+  // The entries at the scan pointer and the one after are read into registers and decided on in
+  // the next cycle, so the queue read stays off the bank decision. The scan still steps once per
+  // cycle, and a rewind costs one cycle.
+  always_comb begin
+    for (int k = 0; k < 2; k++) begin
+      ahead_nxt[k].pointer = (k == 0) ? control_r.queue_scan : scan_next;
+      ahead_nxt[k].start = queue_scanned[k].start;
+      ahead_nxt[k].hits = queue_scanned[k].hits;
+      ahead_nxt[k].unusable = queue_scanned[k].skip || (queue_scanned[k].hits == '0)
+          || (queue_scanned[k].hits > CAM_COUNT_W'(CAM_ENTRIES));
+    end
+    ahead_nxt[0].valid = scan_valid;
+    ahead_nxt[1].valid = scan_valid && (scan_next != control_r.queue_write);
+  end
+
+  fv_tmr_reg #(
+      .WIDTH($bits(ahead_nxt))
+  ) u_ahead (
+      .i_clk     (i_clk),
+      .i_rst_n   (i_rst_tmr_n),
+      .i_d       (ahead_nxt),
+      .o_q       (ahead_r),
+      .o_mismatch(ahead_mismatch)
+  );
+
+  // Both entries are judged before the one at the pointer is chosen.
+  logic [1:0] ahead_skip;
+  logic       scan_select;  // the pointer has stepped onto the second entry
+  logic       scan_skip;
+
+  always_comb begin
+    for (int k = 0; k < 2; k++) begin
+      logic [CAM_BANKS-1:0] holds;  // a bank holds or loads the entry's event
+      for (int b = 0; b < CAM_BANKS; b++) begin
+        holds[b] = (bank_r[b].state != BANK_FREE) && (bank_r[b].state != BANK_TAP_LOADING)
+            && (bank_r[b].tag == ahead_r[k].start) && (bank_r[b].hits == ahead_r[k].hits);
+      end
+      ahead_skip[k] = ahead_r[k].unusable || (holds != '0) ||
+          (i_position_valid && behind_reader(ahead_r[k].start, i_position, tap.write_address));
+    end
+  end
+
+  assign scan_select = (ahead_r[0].pointer != control_r.queue_scan);
+  assign scan_ready = (ahead_r[0].valid && !scan_select)
+      || (ahead_r[1].valid && (ahead_r[1].pointer == control_r.queue_scan));
+  assign scan_skip = scan_select ? ahead_skip[1] : ahead_skip[0];
+  assign scan_start = scan_select ? ahead_r[1].start : ahead_r[0].start;
+  assign scan_hits = scan_select ? ahead_r[1].hits : ahead_r[0].hits;
+
+  // VIEW
+  // Victims go by fewest hits, then by the newest event, which the reader needs last, then by the
+  // lower bank. A tap-loading bank is ranked by the tap's count, which it keeps at the end item.
+  // A waiting bank has kept its tag and count since the cycle before, so the view of that cycle
+  // holds for it, except that a move of the reader shows one cycle late.
+  always_comb begin
+    logic [CAM_BANKS-1:0][ CAM_COUNT_W-1:0] rank_hits;
+    logic [CAM_BANKS-1:0][STORE_ADDR_W-1:0] age;
+    for (int b = 0; b < CAM_BANKS; b++) begin
+      rank_hits[b] = (bank_r[b].state == BANK_TAP_LOADING) ? tap.hits : bank_r[b].hits;
+      age[b] = tap.write_address - bank_r[b].tag;
+      view_nxt.behind[b] = i_position_valid &&
+          behind_reader(bank_r[b].tag, i_position, tap.write_address);
+    end
+    for (int a = 0; a < CAM_BANKS; a++) begin
+      for (int b = 0; b < CAM_BANKS; b++) begin
+        if (a == b) begin
+          view_nxt.order[a][b] = 1'b1;
+        end else if (rank_hits[a] != rank_hits[b]) begin
+          view_nxt.order[a][b] = (rank_hits[a] < rank_hits[b]);
+        end else if (age[a] != age[b]) begin
+          view_nxt.order[a][b] = (age[a] < age[b]);
+        end else begin
+          view_nxt.order[a][b] = (a < b);
+        end
+      end
+    end
+  end
+
+  fv_tmr_reg #(
+      .WIDTH($bits(view_t))
+  ) u_view (
+      .i_clk     (i_clk),
+      .i_rst_n   (i_rst_tmr_n),
+      .i_d       (view_nxt),
+      .o_q       (view_r),
+      .o_mismatch(view_mismatch)
+  );
+
+  // BANK SETS
   logic  [CAM_BANKS-1:0] free;
   logic  [CAM_BANKS-1:0] waiting;  // loaded, not yet clustering
   logic  [CAM_BANKS-1:0] stale;  // waiting for an event the reader has passed
   logic  [CAM_BANKS-1:0] available;  // free, or freed as stale in this cycle
   logic  [CAM_BANKS-1:0] match;  // holds the reader's event
   logic  [CAM_BANKS-1:0] pending;  // is loading the reader's event
-  logic  [CAM_BANKS-1:0] holds;  // holds or loads the scanned entry's event
   logic                  demand;
-  logic                  entry_stale;
-  logic                  entry_unusable;
   logic                  head_stale;
   logic                  flush;
   pick_t                 grant;
@@ -249,30 +353,19 @@ module fv_bank_allocator
   always_comb begin
     for (int b = 0; b < CAM_BANKS; b++) begin
       logic same_event;
-      logic same_entry;
       free[b] = (bank_r[b].state == BANK_FREE);
       waiting[b] = (bank_r[b].state == BANK_TAP_LOADED) || (bank_r[b].state == BANK_STORE_LOADED);
-      stale[b] = waiting[b] && i_position_valid &&
-          behind_reader(bank_r[b].tag, i_position, tap.write_address);
+      stale[b] = waiting[b] && view_r.behind[b];
       available[b] = free[b] || stale[b];
       same_event = (bank_r[b].tag == i_claim_start) && (bank_r[b].hits == i_claim_hits);
       match[b] = waiting[b] && same_event;
       pending[b] = ((bank_r[b].state == BANK_TAP_LOADING) && (bank_r[b].tag == i_claim_start))
           || ((bank_r[b].state == BANK_STORE_LOADING) && same_event);
-      same_entry = (bank_r[b].tag == queue_entry.start) && (bank_r[b].hits == queue_entry.hits);
-      holds[b] = !free[b] && (bank_r[b].state != BANK_TAP_LOADING) && same_entry;
     end
   end
 
-  // An upset may leave a hit count that no bank can take.
-  assign entry_unusable = queue_entry.skip || (queue_entry.hits == '0)
-      || (queue_entry.hits > CAM_COUNT_W'(CAM_ENTRIES));
-
   assign grant = pick_lowest(i_claim ? match : '0);
   assign demand = i_claim && (match == '0) && (pending == '0);
-  assign entry_stale = i_position_valid && behind_reader(
-      queue_entry.start, i_position, tap.write_address
-  );
   assign head_stale = i_position_valid && behind_reader(
       queue_head.start, i_position, tap.write_address
   );
@@ -337,7 +430,7 @@ module fv_bank_allocator
     // The reader's event goes first: a look-ahead load is cut short and its bank reused, or a
     // free bank is taken, or a waiting bank of a later event, or else the tap's bank.
     fetch_pick   = pick_lowest(available);
-    fetch_victim = pick_victim(waiting & ~stale, bank_r, tap.write_address);
+    fetch_victim = pick_victim(waiting & ~stale, view_r.order);
     if (demand) begin
       if (fetch.busy) begin
         target = '{valid: 1'b1, bank: fetch.bank};
@@ -368,8 +461,8 @@ module fv_bank_allocator
         };
         clear[target.bank] = 1'b1;
       end
-    end else if (!fetch.busy && !flush && scan_valid) begin
-      if (entry_unusable || entry_stale || (holds != '0)) begin
+    end else if (!fetch.busy && !flush && scan_ready) begin
+      if (scan_skip) begin
         scan_step = 1'b1;
       end else if (fetch_pick.valid) begin
         target = fetch_pick;
@@ -377,14 +470,14 @@ module fv_bank_allocator
         fetch_nxt = '{
             busy: 1'b1,
             bank: fetch_pick.bank,
-            address: queue_entry.start + 1'b1,
-            reads_left: queue_entry.hits,
-            responses_left: queue_entry.hits
+            address: scan_start + 1'b1,
+            reads_left: scan_hits,
+            responses_left: scan_hits
         };
         bank_nxt[fetch_pick.bank] = '{
             state: BANK_STORE_LOADING,
-            tag: queue_entry.start,
-            hits: queue_entry.hits,
+            tag: scan_start,
+            hits: scan_hits,
             error: 1'b0
         };
         clear[fetch_pick.bank] = 1'b1;
@@ -426,7 +519,7 @@ module fv_bank_allocator
       end
     end
     tap_pick   = pick_lowest(available & ~fetch_taken);
-    tap_victim = pick_victim(tap_candidates, bank_r, tap.write_address);
+    tap_victim = pick_victim(tap_candidates, view_r.order);
 
     if (i_tap_valid) begin
       case (i_tap_kind)
@@ -603,7 +696,7 @@ module fv_bank_allocator
   assign o_insert_hit = insert_hit_r;
   assign o_start = control_r.start;
   assign o_clear = control_r.clear;
-  assign o_mismatch = control_mismatch || (bank_mismatch != '0);
+  assign o_mismatch = control_mismatch || view_mismatch || ahead_mismatch || (bank_mismatch != '0);
 
   // ASSERTIONS
 `ifndef SYNTHESIS

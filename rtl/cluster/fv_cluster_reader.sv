@@ -65,10 +65,11 @@ module fv_cluster_reader
   } job_kind_e;
 
   typedef struct packed {
-    job_kind_e kind;
-    logic      cluster;   // clustered in a bank, otherwise sent as single hits
-    logic      overfull;
-    boundary_t entry;
+    job_kind_e              kind;
+    logic                   cluster;   // clustered in a bank, otherwise sent as single hits
+    logic                   overfull;
+    logic [CAM_COUNT_W-1:0] hits;      // of a cluster event, worked out ahead of its claim
+    boundary_t              entry;
   } job_t;
 
   typedef enum logic [1:0] {
@@ -175,6 +176,7 @@ module fv_cluster_reader
     job_new.overfull = (head_event.words > STORE_PTR_W'(SINGLE_WORDS_MAX));
     job_new.cluster = !head_event.singles && !job_new.overfull
         && (head_event.words > STORE_PTR_W'(2));
+    job_new.hits = CAM_COUNT_W'(head_event.words - STORE_PTR_W'(2));
     job_new.entry = i_head.entry;
     if (i_head.uncorrectable) begin
       job_new.kind = JOB_LOST;
@@ -590,7 +592,7 @@ module fv_cluster_reader
 
   assign o_claim = claim_now;
   assign o_claim_start = job_event.start;
-  assign o_claim_hits = CAM_COUNT_W'(job_event.words - STORE_PTR_W'(2));
+  assign o_claim_hits = job.hits;
   assign o_position_valid = frame_r.position_valid;
   assign o_position = frame_r.position;
   assign o_time_cut = job_event.time_cut;
