@@ -44,71 +44,71 @@ module fv_cluster_top
   );
 
   // CONFIGURATION
-  cluster_config_t                         cfg;
-  coef_request_t                           coef_request;
-  coef_response_t                          coef_response;
+  cluster_config_t                                   cfg;
+  coef_request_t                                     coef_request;
+  coef_response_t                                    coef_response;
 
   // RECEIVER TO CORRECTOR
-  logic                                    raw_item_valid;
-  raw_item_t                               raw_item;
+  logic                                              raw_item_valid;
+  raw_item_t                                         raw_item;
 
   // CORRECTOR AND COEFFICIENT TABLE
-  logic                                    coef_read;
-  logic                 [ COEF_ADDR_W-1:0] coef_read_address;
-  logic                 [ COEF_DATA_W-1:0] coef_data;
-  logic                                    coef_error;
+  logic                                              coef_read;
+  logic                           [ COEF_ADDR_W-1:0] coef_read_address;
+  logic                           [ COEF_DATA_W-1:0] coef_data;
+  logic                                              coef_error;
 
   // CORRECTOR TO STORE
-  logic                                    item_valid;
-  item_t                                   item;
+  logic                                              item_valid;
+  item_t                                             item;
 
   // STORE TO CLUSTERER
-  logic                                    tap_valid;
-  item_kind_e                              tap_kind;
+  logic                                              tap_valid;
+  item_kind_e                                        tap_kind;
   fv_cluster_pkg::corrected_hit_t                    tap_hit;
-  settings_t                               tap_settings;
-  logic                                    store_read_valid;
-  logic                 [STORE_ADDR_W-1:0] store_read_address;
-  logic                                    store_read_ready;
-  logic                                    store_response_valid;
-  store_response_t                         store_response;
-  logic                                    head_valid;
-  boundary_head_t                          head;
-  logic                                    head_pop;
-  logic                                    release_event;
-  logic                 [ STORE_PTR_W-1:0] release_words;
-  logic                                    reader_idle;
-  logic                 [ STORE_PTR_W-1:0] store_level;
+  settings_t                                         tap_settings;
+  logic                                              store_read_valid;
+  logic                           [STORE_ADDR_W-1:0] store_read_address;
+  logic                                              store_read_ready;
+  logic                                              store_response_valid;
+  store_response_t                                   store_response;
+  logic                                              head_valid;
+  boundary_head_t                                    head;
+  logic                                              head_pop;
+  logic                                              release_event;
+  logic                           [ STORE_PTR_W-1:0] release_words;
+  logic                                              reader_idle;
+  logic                           [ STORE_PTR_W-1:0] store_level;
 
   // CLUSTERER TO FRAMER
-  logic                                    out_item_valid;
-  out_item_t                               out_item;
-  logic                                    out_item_ready;
+  logic                                              out_item_valid;
+  out_item_t                                         out_item;
+  logic                                              out_item_ready;
 
   // COUNTER STEPS AND MISMATCHES
-  logic                                    count_frames_in;
-  logic                                    count_frames_out;
-  logic                                    count_input_error;
-  logic                                    count_discarded;
-  logic                                    count_word_error;
-  logic                                    count_dropped;
-  logic                                    count_truncated;
-  logic                                    count_overfull;
-  logic                                    count_cal_fallback;
-  logic                                    count_coef_single;
-  logic                                    count_coef_double;
-  logic                 [COUNT_STEP_W-1:0] count_cam_parity;
-  logic                                    count_run_overflow;
-  logic                                    count_store_error;
-  logic                                    count_claim_error;
+  logic                                              count_frames_in;
+  logic                                              count_frames_out;
+  logic                                              count_input_error;
+  logic                                              count_discarded;
+  logic                                              count_word_error;
+  logic                                              count_dropped;
+  logic                                              count_truncated;
+  logic                                              count_overfull;
+  logic                                              count_cal_fallback;
+  logic                                              count_coef_single;
+  logic                                              count_coef_double;
+  logic                           [COUNT_STEP_W-1:0] count_cam_parity;
+  logic                                              count_run_overflow;
+  logic                                              count_store_error;
+  logic                                              count_claim_error;
 
-  logic                                    receiver_mismatch;
-  logic                                    corrector_mismatch;
-  logic                                    table_mismatch;
-  logic                                    store_mismatch;
-  logic                                    clusterer_mismatch;
-  logic                                    framer_mismatch;
-  logic                                    config_mismatch;
+  logic                                              receiver_mismatch;
+  logic                                              corrector_mismatch;
+  logic                                              table_mismatch;
+  logic                                              store_mismatch;
+  logic                                              clusterer_mismatch;
+  logic                                              framer_mismatch;
+  logic                                              config_mismatch;
 
   // RECEIVER
   fv_cluster_receiver u_receiver (

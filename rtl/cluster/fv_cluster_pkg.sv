@@ -102,8 +102,8 @@ package fv_cluster_pkg;
   } raw_hit_t;
 
   typedef struct packed {
-    logic                     cal_fallback;  // calibration code outside [CAL_MIN, CAL_MAX]
-    logic                     coef_error;    // coefficient word uncorrectable, w taken as 0
+    logic cal_fallback;  // calibration code outside [CAL_MIN, CAL_MAX]
+    logic coef_error;    // coefficient word uncorrectable, w taken as 0
   } hit_flags_t;
 
   typedef struct packed {
@@ -117,8 +117,8 @@ package fv_cluster_pkg;
 
   // EVENT END
   typedef struct packed {
-    logic [ROC_STATUS_W-1:0]  roc_status;  // trailer word 1, bits 9:0
-    logic [FRAME_COUNT_W-1:0] hit_count;   // hits received, saturating
+    logic [ROC_STATUS_W-1:0]  roc_status;   // trailer word 1, bits 9:0
+    logic [FRAME_COUNT_W-1:0] hit_count;    // hits received, saturating
     logic                     input_error;
   } end_t;
 
@@ -212,19 +212,19 @@ package fv_cluster_pkg;
 
   typedef struct packed {
     logic [BOUNDARY_BODY_W-(STORE_ADDR_W+STORE_PTR_W+1+TIME_CUT_W+1)-1:0] unused;
-    logic [STORE_ADDR_W-1:0] start;         // address of the start word
-    logic [STORE_PTR_W-1:0]  words;         // start, hits and end
-    logic                    singles;
-    logic [TIME_CUT_W-1:0]   time_cut;
-    logic                    run_overflow;  // a dropped event could not join the waiting run
+    logic [STORE_ADDR_W-1:0] start;  // address of the start word
+    logic [STORE_PTR_W-1:0] words;  // start, hits and end
+    logic singles;
+    logic [TIME_CUT_W-1:0] time_cut;
+    logic run_overflow;  // a dropped event could not join the waiting run
   } event_boundary_t;
 
   typedef struct packed {
     logic [BOUNDARY_BODY_W-(L1ID_W+2*RUN_COUNT_W+ROC_STATUS_W)-1:0] unused;
-    logic [L1ID_W-1:0]       first_l1id;
-    logic [RUN_COUNT_W-1:0]  count;         // frames from first_l1id on
-    logic [RUN_COUNT_W-1:0]  second_count;  // frames from L1ID 0 on, after a restart
-    logic [ROC_STATUS_W-1:0] roc_status;    // OR over the dropped frames
+    logic [L1ID_W-1:0] first_l1id;
+    logic [RUN_COUNT_W-1:0] count;  // frames from first_l1id on
+    logic [RUN_COUNT_W-1:0] second_count;  // frames from L1ID 0 on, after a restart
+    logic [ROC_STATUS_W-1:0] roc_status;  // OR over the dropped frames
   } run_boundary_t;
 
   typedef union packed {
@@ -233,7 +233,7 @@ package fv_cluster_pkg;
   } boundary_body_t;
 
   typedef struct packed {
-    logic           run;  // 1: dropped run, 0: stored event
+    logic           run;   // 1: dropped run, 0: stored event
     boundary_body_t body;
   } boundary_t;
 
@@ -245,7 +245,7 @@ package fv_cluster_pkg;
 
   // CLUSTER RECORDS
   typedef struct packed {
-    logic                     marker;  // always 1
+    logic                     marker;   // always 1
     logic [COLUMN_W-1:0]      column;
     logic [ROW_W-1:0]         row;
     logic [OFFSET_W-1:0]      offset;
@@ -263,7 +263,7 @@ package fv_cluster_pkg;
     logic signed [TIME_W-1:0] time_ps;
     logic [TOT_W-1:0]         tot;
     hit_flags_t               flags;
-    logic                     parity;  // even parity over the fields above
+    logic                     parity;   // even parity over the fields above
   } cam_entry_t;
 
   // OUTPUT ITEMS, CLUSTERER TO FRAMER
@@ -296,22 +296,22 @@ package fv_cluster_pkg;
 
   // COUNTERS
   typedef enum int {
-    COUNT_FRAMES_IN       = 0,
-    COUNT_FRAMES_OUT      = 1,
-    COUNT_INPUT_ERRORS    = 2,
-    COUNT_DISCARDED       = 3,
-    COUNT_WORD_ERRORS     = 4,
-    COUNT_DROPPED         = 5,
-    COUNT_TRUNCATED       = 6,
-    COUNT_OVERFULL        = 7,
-    COUNT_CAL_FALLBACKS   = 8,
-    COUNT_COEF_SINGLE     = 9,
-    COUNT_COEF_DOUBLE     = 10,
-    COUNT_CAM_PARITY      = 11,
-    COUNT_TMR_MISMATCH    = 12,
-    COUNT_RUN_OVERFLOWS   = 13,
-    COUNT_STORE_ERRORS    = 14,
-    COUNT_CLAIM_ERRORS    = 15
+    COUNT_FRAMES_IN     = 0,
+    COUNT_FRAMES_OUT    = 1,
+    COUNT_INPUT_ERRORS  = 2,
+    COUNT_DISCARDED     = 3,
+    COUNT_WORD_ERRORS   = 4,
+    COUNT_DROPPED       = 5,
+    COUNT_TRUNCATED     = 6,
+    COUNT_OVERFULL      = 7,
+    COUNT_CAL_FALLBACKS = 8,
+    COUNT_COEF_SINGLE   = 9,
+    COUNT_COEF_DOUBLE   = 10,
+    COUNT_CAM_PARITY    = 11,
+    COUNT_TMR_MISMATCH  = 12,
+    COUNT_RUN_OVERFLOWS = 13,
+    COUNT_STORE_ERRORS  = 14,
+    COUNT_CLAIM_ERRORS  = 15
   } counter_e;
 
   localparam int CLUSTER_COUNTERS = 16;
@@ -357,18 +357,18 @@ package fv_cluster_pkg;
 
   // Live settings from the configuration unit
   typedef struct packed {
-    settings_t          settings;
-    logic [CAL_W-1:0]   cal_min;
-    logic [CAL_W-1:0]   cal_max;
-    logic [BIN_W-1:0]   bin_default;
+    settings_t        settings;
+    logic [CAL_W-1:0] cal_min;
+    logic [CAL_W-1:0] cal_max;
+    logic [BIN_W-1:0] bin_default;
   } cluster_config_t;
 
   // Coefficient access from the configuration unit to the table
   typedef struct packed {
-    logic                   load;    // fetch the word at address into the staging registers
-    logic                   commit;  // write {c2, c1, c0} at address
+    logic                   load;     // fetch the word at address into the staging registers
+    logic                   commit;   // write {c2, c1, c0} at address
     logic [COEF_ADDR_W-1:0] address;
-    logic [COEF_DATA_W-1:0] data;    // {c2, c1, c0}
+    logic [COEF_DATA_W-1:0] data;     // {c2, c1, c0}
   } coef_request_t;
 
   typedef struct packed {

@@ -3,38 +3,38 @@ module fv_event_store
   import fv_pkg::*;
   import fv_cluster_pkg::*;
 (
-    input  logic                                    i_clk,
-    input  logic                                    i_rst_n,
-    input  logic                 [  TMR_COPIES-1:0] i_rst_tmr_n,
+    input  logic                                              i_clk,
+    input  logic                                              i_rst_n,
+    input  logic                           [  TMR_COPIES-1:0] i_rst_tmr_n,
     // items from the corrector
-    input  logic                                    i_item_valid,
-    input  item_t                                   i_item,
+    input  logic                                              i_item_valid,
+    input  item_t                                             i_item,
     // tap of the words written
-    output logic                                    o_tap_valid,
-    output item_kind_e                              o_tap_kind,
+    output logic                                              o_tap_valid,
+    output item_kind_e                                        o_tap_kind,
     output fv_cluster_pkg::corrected_hit_t                    o_tap_hit,
-    output settings_t                               o_tap_settings,
+    output settings_t                                         o_tap_settings,
     // reads
-    input  logic                                    i_read_valid,
-    input  logic                 [STORE_ADDR_W-1:0] i_read_address,
-    output logic                                    o_read_ready,
-    output logic                                    o_response_valid,
-    output store_response_t                         o_response,
+    input  logic                                              i_read_valid,
+    input  logic                           [STORE_ADDR_W-1:0] i_read_address,
+    output logic                                              o_read_ready,
+    output logic                                              o_response_valid,
+    output store_response_t                                   o_response,
     // event list
-    output logic                                    o_head_valid,
-    output boundary_head_t                          o_head,
-    input  logic                                    i_head_pop,
-    input  logic                                    i_release,
-    input  logic                 [ STORE_PTR_W-1:0] i_release_words,
-    input  logic                                    i_reader_idle,
+    output logic                                              o_head_valid,
+    output boundary_head_t                                    o_head,
+    input  logic                                              i_head_pop,
+    input  logic                                              i_release,
+    input  logic                           [ STORE_PTR_W-1:0] i_release_words,
+    input  logic                                              i_reader_idle,
     // status
-    output logic                 [ STORE_PTR_W-1:0] o_level,
-    output logic                                    o_count_dropped,
-    output logic                                    o_count_truncated,
-    output logic                                    o_count_run_overflow,
-    output logic                                    o_count_store_error,
-    output logic                                    o_count_cal_fallback,
-    output logic                                    o_mismatch
+    output logic                           [ STORE_PTR_W-1:0] o_level,
+    output logic                                              o_count_dropped,
+    output logic                                              o_count_truncated,
+    output logic                                              o_count_run_overflow,
+    output logic                                              o_count_store_error,
+    output logic                                              o_count_cal_fallback,
+    output logic                                              o_mismatch
 );
 
   localparam logic [STORE_PTR_W-1:0] DEPTH = STORE_PTR_W'(STORE_DEPTH);
