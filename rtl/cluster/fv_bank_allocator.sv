@@ -221,6 +221,7 @@ module fv_bank_allocator
   logic                            scan_valid;
   logic         [ QUEUE_PTR_W-1:0] scan_next;
   logic                            scan_ready;  // a registered entry is the one at the scan pointer
+  logic                            scan_held;
   logic         [STORE_ADDR_W-1:0] scan_start;
   logic         [ CAM_COUNT_W-1:0] scan_hits;
 
@@ -276,6 +277,7 @@ module fv_bank_allocator
   );
 
   // Both entries are judged before the one at the pointer is chosen.
+  logic [1:0] ahead_held;  // skipped whatever the reader's position
   logic [1:0] ahead_skip;
   logic       scan_select;  // the pointer has stepped onto the second entry
   logic       scan_skip;
@@ -287,7 +289,8 @@ module fv_bank_allocator
         holds[b] = (bank_r[b].state != BANK_FREE) && (bank_r[b].state != BANK_TAP_LOADING)
             && (bank_r[b].tag == ahead_r[k].start) && (bank_r[b].hits == ahead_r[k].hits);
       end
-      ahead_skip[k] = ahead_r[k].unusable || (holds != '0) ||
+      ahead_held[k] = ahead_r[k].unusable || (holds != '0);
+      ahead_skip[k] = ahead_held[k] ||
           (i_position_valid && behind_reader(ahead_r[k].start, i_position, tap.write_address));
     end
   end
@@ -296,6 +299,7 @@ module fv_bank_allocator
   assign scan_ready = (ahead_r[0].valid && !scan_select)
       || (ahead_r[1].valid && (ahead_r[1].pointer == control_r.queue_scan));
   assign scan_skip = scan_select ? ahead_skip[1] : ahead_skip[0];
+  assign scan_held = scan_select ? ahead_held[1] : ahead_held[0];
   assign scan_start = scan_select ? ahead_r[1].start : ahead_r[0].start;
   assign scan_hits = scan_select ? ahead_r[1].hits : ahead_r[0].hits;
 
@@ -392,10 +396,71 @@ module fv_bank_allocator
   pick_t                          tap_pick;
   pick_t                          tap_victim;
   logic           [CAM_BANKS-1:0] fetch_taken;
+  logic           [CAM_BANKS-1:0] demand_taken;  // bank taken for the reader's event
   logic           [CAM_BANKS-1:0] tap_candidates;
+  logic                           ahead_wants;  // the look-ahead loader may take a free bank
+  logic           [CAM_BANKS-1:0] ahead_reserved;
   corrected_hit_t                 response_hit;
 
   assign response_hit = i_response.data.body[$bits(corrected_hit_t)-1:0];
+
+  // DEMAND TARGET
+  // The reader's event goes first: a look-ahead load is cut short and its bank reused, or a
+  // free bank is taken, or a waiting bank of a later event, or else the tap's bank.
+  pick_t demand_target;
+  logic  demand_rewind;
+
+  always_comb begin
+    fetch_pick = pick_lowest(available);
+    fetch_victim = pick_victim(waiting & ~stale, view_r.order);
+    demand_target = '0;
+    demand_rewind = 1'b0;
+    abort = 1'b0;
+    tap_lost = 1'b0;
+    demand_taken = '0;
+    if (demand) begin
+      if (fetch.busy) begin
+        demand_target = '{valid: 1'b1, bank: fetch.bank};
+        abort = 1'b1;
+        demand_rewind = 1'b1;
+      end else if (fetch_pick.valid) begin
+        demand_target = fetch_pick;
+      end else if (fetch_victim.valid) begin
+        demand_target = fetch_victim;
+        demand_rewind = 1'b1;
+      end else if (tap.has_bank) begin
+        demand_target = '{valid: 1'b1, bank: tap.bank};
+        tap_lost = 1'b1;
+      end
+      if (demand_target.valid) begin
+        demand_taken[demand_target.bank] = 1'b1;
+      end
+    end
+  end
+
+  // TAP PICK
+  // The look-ahead loader keeps the lowest free bank from the tap before its entry is known to be
+  // ahead of the reader. This keeps the behind test off the tap's pick, and the tap takes the
+  // next free bank even in a cycle where the entry is then skipped.
+  assign ahead_wants = !demand && !fetch.busy && !flush && scan_ready && !scan_held;
+
+  always_comb begin
+    tap_candidates = waiting & ~stale & ~demand_taken;
+    if (grant.valid) begin
+      tap_candidates[grant.bank] = 1'b0;
+    end
+    for (int b = 0; b < CAM_BANKS; b++) begin
+      if (bank_r[b].hits > CAM_COUNT_W'(EVICT_HITS)) begin
+        tap_candidates[b] = 1'b0;
+      end
+    end
+    ahead_reserved = '0;
+    if (ahead_wants && fetch_pick.valid) begin
+      ahead_reserved[fetch_pick.bank] = 1'b1;
+    end
+    tap_pick   = pick_lowest(available & ~demand_taken & ~ahead_reserved);
+    tap_victim = pick_victim(tap_candidates, view_r.order);
+  end
 
   always_comb begin
     tap_t tap_nxt;
@@ -403,20 +468,16 @@ module fv_bank_allocator
     pick_t target;
     logic [CAM_BANK_W-1:0] tap_bank;
 
-    tap_nxt     = tap;
-    fetch_nxt   = fetch;
-    bank_nxt    = bank_r;
-    insert      = '0;
-    clear       = '0;
-    from_tap    = '0;
-    abort       = 1'b0;
-    tap_lost    = 1'b0;
-    rewind      = 1'b0;
-    scan_step   = 1'b0;
-    queue_push  = 1'b0;
-    target      = '0;
-    tap_bank    = '0;
-    fetch_taken = '0;
+    tap_nxt    = tap;
+    fetch_nxt  = fetch;
+    bank_nxt   = bank_r;
+    insert     = '0;
+    clear      = '0;
+    from_tap   = '0;
+    scan_step  = 1'b0;
+    queue_push = 1'b0;
+    target     = '0;
+    tap_bank   = '0;
 
     // stale banks
     for (int b = 0; b < CAM_BANKS; b++) begin
@@ -427,24 +488,9 @@ module fv_bank_allocator
     end
 
     // FETCH TARGET
-    // The reader's event goes first: a look-ahead load is cut short and its bank reused, or a
-    // free bank is taken, or a waiting bank of a later event, or else the tap's bank.
-    fetch_pick   = pick_lowest(available);
-    fetch_victim = pick_victim(waiting & ~stale, view_r.order);
+    rewind = demand_rewind;
     if (demand) begin
-      if (fetch.busy) begin
-        target = '{valid: 1'b1, bank: fetch.bank};
-        abort  = 1'b1;
-        rewind = 1'b1;
-      end else if (fetch_pick.valid) begin
-        target = fetch_pick;
-      end else if (fetch_victim.valid) begin
-        target = fetch_victim;
-        rewind = 1'b1;
-      end else if (tap.has_bank) begin
-        target   = '{valid: 1'b1, bank: tap.bank};
-        tap_lost = 1'b1;
-      end
+      target = demand_target;
       if (target.valid) begin
         fetch_nxt = '{
             busy: 1'b1,
@@ -483,10 +529,11 @@ module fv_bank_allocator
         clear[fetch_pick.bank] = 1'b1;
       end
     end
+    fetch_taken = '0;
     if (target.valid) begin
       fetch_taken[target.bank] = 1'b1;
     end
-    fetch_found = target.valid;
+    fetch_found = (fetch_taken != '0);
 
     // FETCH READS AND RESPONSES
     if (fetch.busy && !abort) begin
@@ -509,18 +556,6 @@ module fv_bank_allocator
     end
 
     // TAP
-    tap_candidates = waiting & ~stale & ~fetch_taken;
-    if (grant.valid) begin
-      tap_candidates[grant.bank] = 1'b0;
-    end
-    for (int b = 0; b < CAM_BANKS; b++) begin
-      if (bank_r[b].hits > CAM_COUNT_W'(EVICT_HITS)) begin
-        tap_candidates[b] = 1'b0;
-      end
-    end
-    tap_pick   = pick_lowest(available & ~fetch_taken);
-    tap_victim = pick_victim(tap_candidates, view_r.order);
-
     if (i_tap_valid) begin
       case (i_tap_kind)
         ITEM_START: begin
