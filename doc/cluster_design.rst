@@ -189,7 +189,10 @@ of the frames before it. The reader uses a bank only when its tag and hit count 
 event-list entry, so a lost entry or a flipped queue entry never lends one event's clusters to
 another. Banks and queue entries of events that the reader has passed are freed. If the reader
 needs a bank and none is free, it takes the waiting bank of a later event, or the one the tap is
-loading, so later events can never block it.
+loading, so later events can never block it. The eviction order and the reader's position are
+registered from the previous cycle's state, and the loader's queue is read a cycle ahead of its
+decision. When the loader and the tap both want a free bank in one cycle, the loader keeps the
+lowest free bank and the tap takes the next one.
 
 For each event-list entry the reader:
 
