@@ -49,6 +49,9 @@ void link_reset_positions(Bench& bench) {
     bench.link.link_reset();
     send_and_wait(bench, bench.next_frame(TrafficSetup()), 10);
   }
+
+  // a link reset after trailer word 0 where the syncs form a matching CRC
+  link_reset_after_trailer(bench);
   bench.finish();
 }
 
@@ -349,6 +352,9 @@ void input_errors(Bench& bench) {
   bench.link.send(frame_with_hits());
   bench.link.idle(20);
   while (bench.link.busy()) bench.step();
+
+  // a flipped bit 15 turns hit word 0 into a header word
+  flipped_hit_word(bench);
   bench.finish();
 }
 

@@ -1,6 +1,9 @@
 `ifndef COEF_MEMORY
 `define COEF_MEMORY u_table.u_sram.u_model.memory
 `endif
+`ifndef COEF_PORT
+`define COEF_PORT u_table.u_sram.u_model
+`endif
 
 module tb_walk_corrector;
 
@@ -34,6 +37,10 @@ module tb_walk_corrector;
   localparam int MAX_RANDOM_HITS = 40;
   localparam int CAL_CODES = 1 << CAL_W;
   localparam int FALLBACK_BIT = 16;
+  localparam int RACE_DELAYS = 41;
+  localparam int RACE_LEAD = 20;  // scrubber steps from the trigger word to the flipped word
+  localparam int RACE_CHECK_CYCLES = 2100;
+  localparam int RACE_HITS = 3;
 
   // CLOCK AND RESET
   logic clk = 1'b0;
@@ -577,6 +584,147 @@ module tb_walk_corrector;
     drain();
   endtask
 
+  // SCRUB WRITE-BACK AGAINST A COMMIT
+  // Accesses of one table word and of the word the scrubber reads RACE_LEAD steps before it,
+  // seen at the SRAM model's port. With no load and no hit of these pixels, every read of them
+  // is the scrubber's.
+  int watched_address = -1;
+  int trigger_address = -1;
+  longint watched_reads[$];
+  longint watched_writes[$];
+  longint trigger_reads[$];
+
+  always @(posedge clk) begin
+    if (watched_address >= 0 && `COEF_PORT.i_enable === 1'b1) begin
+      if (`COEF_PORT.i_address == COEF_ADDR_W'(watched_address)) begin
+        if (`COEF_PORT.i_write === 1'b1) watched_writes.push_back(cycle);
+        else watched_reads.push_back(cycle);
+      end
+      if (`COEF_PORT.i_address == COEF_ADDR_W'(trigger_address) && `COEF_PORT.i_write === 1'b0)
+        trigger_reads.push_back(cycle);
+    end
+  end
+
+  task automatic wait_read(ref longint reads[$], input longint after, output longint at);
+    at = -1;
+    for (int waited = 0; waited < 2 * SCRUB_PERIOD && at < 0; waited++) begin
+      @(negedge clk);
+      foreach (reads[index]) if (at < 0 && reads[index] > after) at = reads[index];
+    end
+  endtask
+
+  bit busy_stop;
+
+  task automatic busy_hits(input int first_avoided, input int second_avoided);
+    raw_hit_t hit;
+    send_start(1'b1);
+    while (!busy_stop) begin
+      hit = random_hit();
+      while ({hit.column, hit.row} == COEF_ADDR_W'(first_avoided) ||
+             {hit.column, hit.row} == COEF_ADDR_W'(second_avoided))
+        hit.row = hit.row + 1'b1;
+      send_hit(hit);
+    end
+    send_end();
+  endtask
+
+  // One run per delay: a bit of the word is flipped when the scrubber reads the trigger word,
+  // shortly before it reads the flipped one, and a new word is committed that many cycles after
+  // the flip. The scrubber must not put the old word back.
+  task automatic test_scrub_commit(input bit busy);
+    int address;
+    int bit_index;
+    int read_near_commit = 0;
+    int second_writes = 0;
+    longint first_read;
+    longint second_read;
+    longint trigger_read;
+    longint period;
+    longint lead;
+    longint read_at;
+    longint flip_cycle;
+    longint commit_cycle;
+    logic [COEF_DATA_W-1:0] old_word;
+    logic [COEF_DATA_W-1:0] new_word;
+    raw_hit_t hit;
+
+    test_name = busy ? "scrub and commit, busy" : "scrub and commit, idle";
+    address = random_below(COEF_DEPTH);
+    watched_address = address;
+    trigger_address = (address + COEF_DEPTH - RACE_LEAD) % COEF_DEPTH;
+    watched_reads.delete();
+    trigger_reads.delete();
+    wait_read(watched_reads, cycle, first_read);
+    wait_read(trigger_reads, first_read, trigger_read);
+    wait_read(watched_reads, trigger_read, second_read);
+    check(first_read >= 0 && second_read >= 0 && trigger_read >= 0,
+          $sformatf("scrubber read words %0d and %0d", address, trigger_address));
+    if (first_read < 0 || second_read < 0 || trigger_read < 0) return;
+    period = second_read - first_read;
+    lead = second_read - trigger_read;
+
+    for (int delay = 0; delay < RACE_DELAYS; delay++) begin
+      old_word = random_word();
+      new_word = random_word();
+      if (new_word == old_word) new_word = ~old_word;
+      bit_index = random_below(COEF_DATA_W);
+      commit(address, old_word);
+      watched_reads.delete();
+      watched_writes.delete();
+      trigger_reads.delete();
+      busy_stop = 1'b0;
+      flip_cycle = -1;
+      commit_cycle = -1;
+
+      fork
+        if (busy) busy_hits(address, trigger_address);
+        begin
+          wait_read(trigger_reads, cycle, read_at);
+          if (read_at >= 0) begin
+            `COEF_MEMORY[address][bit_index] ^= 1'b1;
+            flip_cycle = cycle;
+            idle(delay);
+            commit_cycle = cycle;
+            commit(address, new_word);
+            while (cycle < flip_cycle + longint'(RACE_CHECK_CYCLES)) @(negedge clk);
+          end
+          busy_stop = 1'b1;
+        end
+      join
+      drain();
+
+      check(flip_cycle >= 0,
+            $sformatf("delay %0d: scrubber read word %0d", delay, trigger_address));
+      read_at = -1;
+      foreach (watched_reads[index])
+        if (watched_reads[index] >= flip_cycle &&
+            watched_reads[index] <= commit_cycle + longint'(COEF_ACCESS_CYCLES))
+          read_at = watched_reads[index];
+      if (read_at >= 0) read_near_commit++;
+      if (watched_writes.size() > 1) second_writes++;
+      check(`COEF_MEMORY[address][COEF_DATA_W-1:0] == new_word,
+            $sformatf("delay %0d, bit %0d: word %0d holds %h, committed %h over %h", delay,
+                      bit_index, address, `COEF_MEMORY[address][COEF_DATA_W-1:0], new_word,
+                      old_word));
+      load_and_check(address, new_word, $sformatf("delay %0d", delay));
+
+      send_start(1'b1);
+      for (int k = 0; k < RACE_HITS; k++) begin
+        hit = random_hit();
+        hit.column = COLUMN_W'(address / 16);
+        hit.row = ROW_W'(address % 16);
+        hit.cal = CAL_W'(live_config.cal_min + random_below(64));
+        send_hit(hit);
+      end
+      send_end();
+      drain();
+    end
+    watched_address = -1;
+    check(read_near_commit > 0, "a scrub read of the flipped word fell near a commit");
+    $display("%s: word %0d read every %0d cycles and %0d after word %0d, %0d runs with a scrub read between flip and commit, %0d with a write besides the commit",
+             test_name, address, period, lead, trigger_address, read_near_commit, second_writes);
+  endtask
+
   // WATCHDOG
   initial begin
     for (longint count = 0; count < CYCLE_LIMIT; count++) @(posedge clk);
@@ -604,6 +752,8 @@ module tb_walk_corrector;
     test_random_events();
     test_extremes();
     test_upsets();
+    test_scrub_commit(1'b0);
+    test_scrub_commit(1'b1);
 
     // a second reset: the SRAM still holds the old words while the clear runs
     apply_reset();
