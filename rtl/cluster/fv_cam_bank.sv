@@ -66,27 +66,25 @@ module fv_cam_bank (
   } gather_t;
 
   // ENTRIES
-  cam_entry_t                       cam_entry_r      [CAM_ENTRIES]  /* verilator public_flat_rw */;
+  cam_entry_t                      cam_entry_r      [CAM_ENTRIES]  /* verilator public_flat_rw */;
 
   // TRIPLICATED STATE
-  control_t                         control_r;
-  control_t                         control_nxt;
-  logic        [   CAM_COUNT_W-1:0] count_r;
-  logic        [   CAM_COUNT_W-1:0] count_nxt;
-  logic        [   CAM_ENTRIES-1:0] claimed_r;
-  logic        [   CAM_ENTRIES-1:0] claimed_nxt;
-  logic                             control_mismatch;
-  logic                             count_mismatch;
-  logic                             claimed_mismatch;
+  control_t                        control_r;
+  control_t                        control_nxt;
+  logic       [   CAM_COUNT_W-1:0] count_r;
+  logic       [   CAM_COUNT_W-1:0] count_nxt;
+  logic       [   CAM_ENTRIES-1:0] claimed_r;
+  logic       [   CAM_ENTRIES-1:0] claimed_nxt;
+  logic                            control_mismatch;
+  logic                            count_mismatch;
+  logic                            claimed_mismatch;
 
   // DATA REGISTERS
-  logic        [    TIME_CUT_W-1:0] time_cut_r;
-  cam_entry_t                       seed_r;
-  logic signed [       LIMIT_W-1:0] low_r;
-  logic signed [       LIMIT_W-1:0] high_r;
-  gather_t                          gather_r;
-  record_t                          record_r;
-  logic        [PARITY_COUNT_W-1:0] record_parity_r;
+  logic       [    TIME_CUT_W-1:0] time_cut_r;
+  cam_entry_t                      seed_r;
+  gather_t                         gather_r;
+  record_t                         record_r;
+  logic       [PARITY_COUNT_W-1:0] record_parity_r;
 
   // Sort key, ascending: descending TOT, then pixel address, then crossing offset
   function automatic logic [KEY_W-1:0] sort_key(
@@ -174,26 +172,62 @@ module fv_cam_bank (
   );
 
   // SEED SELECT
-  logic        [CAM_ENTRIES-1:0] unclaimed;
-  logic        [CAM_ENTRIES-1:0] first;
-  logic                          any_unclaimed;
-  cam_entry_t                    seed;
-  logic signed [    LIMIT_W-1:0] seed_time;
-  logic signed [    LIMIT_W-1:0] cut;
+  // Reset, clear and start mark the entries past the count as claimed, so the select does not
+  // wait for the count compare. The lowest unclaimed entry is found and muxed per group of eight,
+  // in parallel with the search for the lowest open group.
+  localparam int GROUP_W = 8;
+  localparam int GROUPS = CAM_ENTRIES / GROUP_W;
 
-  assign unclaimed = occupied & ~claimed_r;
-  assign first = unclaimed & (~unclaimed + 1'b1);  // lowest set bit
-  assign any_unclaimed = |unclaimed;
+  logic       [CAM_ENTRIES-1:0]              unclaimed;
+  logic       [     GROUPS-1:0][GROUP_W-1:0] group_unclaimed;
+  logic       [     GROUPS-1:0][GROUP_W-1:0] group_lowest;
+  logic       [     GROUPS-1:0]              group_open;
+  logic       [     GROUPS-1:0]              group_first;
+  cam_entry_t                                group_seed      [GROUPS];
+  logic       [CAM_ENTRIES-1:0]              first;
+  logic                                      any_unclaimed;
+  cam_entry_t                                seed;
+
+  assign unclaimed = ~claimed_r;
+  assign group_unclaimed = unclaimed;
 
   always_comb begin
-    seed = '0;
-    for (int i = 0; i < CAM_ENTRIES; i++) begin
-      seed = seed | ({$bits(cam_entry_t) {first[i]}} & cam_entry_r[i]);
+    for (int g = 0; g < GROUPS; g++) begin
+      group_lowest[g] = group_unclaimed[g] & (~group_unclaimed[g] + 1'b1);
+      group_open[g]   = |group_unclaimed[g];
+      group_seed[g]   = '0;
+      for (int j = 0; j < GROUP_W; j++) begin
+        group_seed[g] = group_seed[g] |
+            ({$bits(cam_entry_t) {group_lowest[g][j]}} & cam_entry_r[g*GROUP_W+j]);
+      end
     end
   end
 
-  assign seed_time = LIMIT_W'($signed(seed.time_ps));
+  assign group_first   = group_open & (~group_open + 1'b1);
+  assign any_unclaimed = |group_open;
+
+  always_comb begin
+    seed = '0;
+    for (int g = 0; g < GROUPS; g++) begin
+      seed = seed | ({$bits(cam_entry_t) {group_first[g]}} & group_seed[g]);
+      for (int j = 0; j < GROUP_W; j++) begin
+        first[g*GROUP_W+j] = group_first[g] & group_lowest[g][j];
+      end
+    end
+  end
+
+  // TIME WINDOW
+  // The window is formed from the registered seed in the claim cycle, which has more slack than
+  // the seed mux.
+  logic signed [LIMIT_W-1:0] seed_time;
+  logic signed [LIMIT_W-1:0] cut;
+  logic signed [LIMIT_W-1:0] low;
+  logic signed [LIMIT_W-1:0] high;
+
+  assign seed_time = LIMIT_W'($signed(seed_r.time_ps));
   assign cut = $signed({2'b00, time_cut_r});
+  assign low = seed_time - cut;
+  assign high = seed_time + cut;
 
   // PARALLEL COMPARE
   // The pixel's own position has no mask bit, so a second hit of the seed's pixel and offset is
@@ -237,7 +271,7 @@ module fv_cam_bank (
       position[i][7] = column_after && row_after;
 
       entry_time = LIMIT_W'($signed(cam_entry_r[i].time_ps));
-      in_time = (entry_time >= low_r) && (entry_time <= high_r);
+      in_time = (entry_time >= low) && (entry_time <= high);
 
       match[i] = unclaimed[i] && (cam_entry_r[i].offset == seed_r.offset) && in_time
           && (|position[i]);
@@ -389,7 +423,7 @@ module fv_cam_bank (
     endcase
 
     if (i_start || i_clear) begin
-      claimed_nxt              = '0;
+      claimed_nxt              = i_clear ? '1 : ~occupied;
       control_nxt.tally        = '0;
       control_nxt.gather_valid = 1'b0;
       control_nxt.record_valid = 1'b0;
@@ -409,7 +443,8 @@ module fv_cam_bank (
   );
 
   fv_tmr_reg #(
-      .WIDTH(CAM_ENTRIES)
+      .WIDTH      (CAM_ENTRIES),
+      .RESET_VALUE('1)
   ) u_claimed (
       .i_clk     (i_clk),
       .i_rst_n   (i_rst_tmr_n),
@@ -423,8 +458,6 @@ module fv_cam_bank (
     if (!i_rst_n) begin
       time_cut_r      <= '0;
       seed_r          <= '0;
-      low_r           <= '0;
-      high_r          <= '0;
       gather_r        <= '0;
       record_r        <= '0;
       record_parity_r <= '0;
@@ -434,8 +467,6 @@ module fv_cam_bank (
       end
       if (seed_load) begin
         seed_r <= seed;
-        low_r  <= seed_time - cut;
-        high_r <= seed_time + cut;
       end
       if (gather_load) begin
         gather_r <= gather;
@@ -479,8 +510,8 @@ module fv_cam_bank (
   a_count_in_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) count_r <= CAM_COUNT_W'(CAM_ENTRIES));
 
-  a_claimed_occupied :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) (claimed_r & ~occupied) == '0);
+  a_unclaimed_occupied :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (unclaimed & ~occupied) == '0);
 
   a_record_held :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
