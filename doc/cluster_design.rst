@@ -211,10 +211,13 @@ before, so header-only frames follow each other without gaps.
 ``fv_cam_bank`` inserts a hit in one cycle: every entry compares its key (descending TOT, ascending
 pixel, ascending offset) with the new one, and the entries behind the insertion point shift by one.
 The load count is triplicated and gives the occupancy, so entries at and past the count are unused.
-The claimed bits are triplicated. The seed loop takes two cycles per record: the first unclaimed
-entry is found by a priority encoder and its key registered, then every entry compares itself with
-the seed in parallel and the matches are claimed. The parity bit of each claimed entry is checked.
-At the end of the event, the number of seeds plus mask bits must equal the load count.
+The claimed bits are triplicated. Reset, clear and start mark the entries at and past the load
+count as claimed, so the seed select sees the claimed bits only. The seed loop takes two cycles per
+record: the first unclaimed entry is found by a two-level priority encoder (groups of eight) and
+its key registered, then the time window is formed from the registered seed and every entry
+compares itself with the seed in parallel, and the matches are claimed. The parity bit of each
+claimed entry is checked. At the end of the event, the number of seeds plus mask bits must equal
+the load count.
 
 Framer
 ------
