@@ -380,7 +380,17 @@ module fv_bank_allocator
 
   assign o_grant = grant.valid;
   assign o_grant_bank = grant.bank;
-  assign o_grant_error = bank_r[grant.bank].error;
+  // A spare bank number reads as an error, so it can only flag the event.
+  logic [(1 << CAM_BANK_W)-1:0] error_slots;
+
+  always_comb begin
+    error_slots = '1;
+    for (int b = 0; b < CAM_BANKS; b++) begin
+      error_slots[b] = bank_r[b].error;
+    end
+  end
+
+  assign o_grant_error = error_slots[grant.bank];
 
   // LOADERS
   logic           [CAM_BANKS-1:0] insert;
@@ -740,6 +750,17 @@ module fv_bank_allocator
   always_comb begin
     for (int b = 0; b < CAM_BANKS; b++) begin
       tap_loading[b] = (bank_r[b].state == BANK_TAP_LOADING);
+    end
+  end
+
+  // One bank per event: a loaded or loading bank never shares its event with another one
+  for (genvar a = 0; a < CAM_BANKS; a++) begin : g_pair_check
+    for (genvar b = a + 1; b < CAM_BANKS; b++) begin : g_other
+      a_one_bank_per_event :
+      assert property (@(posedge i_clk) disable iff (!i_rst_n)
+          !((bank_r[a].state inside {BANK_TAP_LOADED, BANK_STORE_LOADING, BANK_STORE_LOADED})
+            && (bank_r[b].state inside {BANK_TAP_LOADED, BANK_STORE_LOADING, BANK_STORE_LOADED})
+            && (bank_r[a].tag == bank_r[b].tag) && (bank_r[a].hits == bank_r[b].hits)));
     end
   end
 

@@ -324,13 +324,38 @@ module fv_cluster_reader
     single_record.quality = response_hit.flags.cal_fallback || response_hit.flags.coef_error;
   end
 
-  assign bank_record_valid = i_record_valid[frame_r.bank];
-  assign bank_parity_error = (i_record_parity[frame_r.bank] != '0);
-  assign bank_done = i_done[frame_r.bank];
-  assign bank_claim_error = i_claim_error[frame_r.bank];
+  // The bank number has a spare code. It selects no record and ends the event with a claim
+  // error, so a bad number can neither hang the reader nor pass unflagged.
+  localparam int BANK_SLOTS = 1 << CAM_BANK_W;
+
+  logic    [BANK_SLOTS-1:0]      record_valid_slots;
+  record_t [BANK_SLOTS-1:0]      record_slots;
+  logic    [BANK_SLOTS-1:0][3:0] record_parity_slots;
+  logic    [BANK_SLOTS-1:0]      done_slots;
+  logic    [BANK_SLOTS-1:0]      claim_error_slots;
 
   always_comb begin
-    bank_record = i_record[frame_r.bank];
+    record_valid_slots = '0;
+    record_slots = '0;
+    record_parity_slots = '0;
+    done_slots = '1;
+    claim_error_slots = '1;
+    for (int b = 0; b < CAM_BANKS; b++) begin
+      record_valid_slots[b] = i_record_valid[b];
+      record_slots[b] = i_record[b];
+      record_parity_slots[b] = i_record_parity[b];
+      done_slots[b] = i_done[b];
+      claim_error_slots[b] = i_claim_error[b];
+    end
+  end
+
+  assign bank_record_valid = record_valid_slots[frame_r.bank];
+  assign bank_parity_error = (record_parity_slots[frame_r.bank] != '0);
+  assign bank_done = done_slots[frame_r.bank];
+  assign bank_claim_error = claim_error_slots[frame_r.bank];
+
+  always_comb begin
+    bank_record = record_slots[frame_r.bank];
     bank_record.quality = bank_record.quality || bank_parity_error;
   end
 
@@ -533,7 +558,7 @@ module fv_cluster_reader
         if (i_push_ready && bank_record_valid) begin
           o_push = 1'b1;
           o_push_item = record_item(bank_record);
-          o_count_cam_parity = i_record_parity[frame_r.bank];
+          o_count_cam_parity = record_parity_slots[frame_r.bank];
           frame_error = bank_parity_error;
         end else if (bank_done) begin
           o_free[frame_r.bank] = 1'b1;
