@@ -64,6 +64,35 @@ Bench::Bench(const std::string& name, uint64_t seed, uint64_t max_cycles)
   top_->i_sda = 1;
   top_->eval();
   upsets.find_targets();
+  check_test_access();
+}
+
+// The arrays of the design note's Test access section must hold the entries it gives, or the
+// upset figures would count flips of words that the design never uses.
+void Bench::check_test_access() {
+  struct Expected {
+    UpsetKind kind;
+    std::vector<int> words;  // sizes allowed for an array of this kind
+    size_t arrays;
+  };
+  const Expected expected[] = {
+      {UpsetKind::kCam, {kCamEntries}, kCamBanks},
+      {UpsetKind::kBoundary, {kEventListEntries}, 1},
+      {UpsetKind::kSram, {kStoreWords, kPixels}, 2},
+  };
+  for (const Expected& want : expected) {
+    const std::vector<UpsetInjector::Array>& arrays = upsets.arrays(want.kind);
+    if (arrays.size() != want.arrays)
+      error(std::to_string(arrays.size()) + " arrays of kind " + upset_kind_name(want.kind) +
+            ", the design note gives " + std::to_string(want.arrays));
+    for (const UpsetInjector::Array& array : arrays) {
+      bool allowed = false;
+      for (int words : want.words) allowed = allowed || (array.words == words);
+      if (!allowed)
+        error(array.name + " has " + std::to_string(array.words) +
+              " entries, not the design note's");
+    }
+  }
 }
 
 Bench::~Bench() { top_->final(); }

@@ -20,6 +20,12 @@ class Vfv_cluster_top;
 
 namespace ctb {
 
+// SIZES OF THE TEST-ACCESS ARRAYS
+constexpr int kCamBanks = 3;
+constexpr int kCamEntries = 128;
+constexpr int kEventListEntries = 64;
+constexpr int kStoreWords = 1024;
+
 // REGISTERS
 namespace reg {
 constexpr uint16_t kId = 0x00;
@@ -106,6 +112,7 @@ class Bench {
   void run(uint64_t cycles);
   void drain(uint64_t max_cycles = 200000);
   void finish();  // drain, registers against the model, copies, checker
+  void check_test_access();
 
   // TRAFFIC: frames queued at random with the mean spacing, until stopped
   void start_traffic(const TrafficSetup& setup, int mean_spacing = kTargetFrameSpacing);
