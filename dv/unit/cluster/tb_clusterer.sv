@@ -916,6 +916,17 @@ module tb_clusterer;
     end
     check_case("uncorrectable head of an event with a bank", before_errors);
 
+    // An uncorrectable hit word of a cluster-mode event that the look-ahead loader reads from the
+    // store: each bank holds a 128-hit event when its first hit arrives, so it gets none.
+    before_errors = errors;
+    for (int e = 0; e < CAM_BANKS; e++) queue_event(isolated_event(128));
+    ev = new_event(20, 1'b0);
+    ev.bad_hit = 5;
+    queue_event(ev);
+    stall_consumer(6000);
+    wait_drained("uncorrectable hit read by the loader");
+    check_case("uncorrectable hit word of an event loaded from the store", before_errors);
+
     // Tag upsets while banks wait: one copy is outvoted, a tag changed in every copy makes the
     // reader load the event again.
     for (int copies = 1; copies <= 3; copies += 2) begin
