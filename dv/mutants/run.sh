@@ -46,6 +46,17 @@ run_one() {
     verdict="stale"
   elif [ "$test" = "-" ]; then
     verdict="no-test"
+  elif [ "${test#eqy:}" != "$test" ]; then
+    # An equivalent mutant: its equivalence proof compares the line's file before and after.
+    local proof="$root/dv/mutants/equiv/${test#eqy:}.eqy"
+    sed -e "s|@ROOT@|$root|g" -e "s|@GOLD@|$root/$file|g" -e "s|@GATE@|$copy/$file|g" \
+      "$proof" > "$copy/equiv.eqy"
+    if (cd "$copy" && timeout "$timeout_seconds" eqy -f equiv.eqy > eqy.log 2>&1) \
+        && grep -q 'DONE (PASS' "$copy/equiv/status" "$copy/eqy.log" 2> /dev/null; then
+      verdict="equivalent"
+    else
+      verdict="survived"
+    fi
   else
     rm -f "$copy/build/$test.result"
     CCACHE_DIR="$root/build/ccache" make -C "$copy" JOBS="$build_jobs" \
@@ -90,9 +101,10 @@ if [ "$selected" -eq 0 ]; then
 fi
 
 killed=$(awk -F'\t' '$2 == "killed"' "$results" | wc -l)
+equivalent=$(awk -F'\t' '$2 == "equivalent"' "$results" | wc -l)
 survived=$(awk -F'\t' '$2 == "survived"' "$results" | wc -l)
 waived=$(awk -F'\t' '$2 == "waived"' "$results" | wc -l)
-other=$((selected - killed - survived - waived))
-echo "$killed killed, $survived survived, $waived waived, $other not run (build error, timeout, stale or no test)"
-echo "$killed passed, $((survived + other)) failed"
+other=$((selected - killed - equivalent - survived - waived))
+echo "$killed killed, $equivalent proved equivalent, $survived survived, $waived waived, $other not run (build error, timeout, stale or no test)"
+echo "$((killed + equivalent)) passed, $((survived + other)) failed"
 [ "$survived" -eq 0 ] && [ "$other" -eq 0 ]
