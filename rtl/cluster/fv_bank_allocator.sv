@@ -3,7 +3,10 @@ module fv_bank_allocator
   import fv_cluster_pkg::*;
 (
     input  logic                                     i_clk,
+    // The voted reset is read by the assertions only.
+    // verilator lint_off UNUSEDSIGNAL
     input  logic                                     i_rst_n,
+    // verilator lint_on UNUSEDSIGNAL
     input  logic            [fv_pkg::TMR_COPIES-1:0] i_rst_tmr_n,
     // store tap
     input  logic                                     i_tap_valid,
@@ -400,7 +403,9 @@ module fv_bank_allocator
   logic                           tap_lost;  // the tap's bank goes to the reader's event
   logic                           rewind;  // a committed event lost its bank
   logic                           scan_step;
-  logic                           fetch_found;
+  // verilator lint_off UNUSEDSIGNAL
+  logic                           fetch_found;  // read by an assertion
+  // verilator lint_on UNUSEDSIGNAL
   pick_t                          fetch_pick;
   pick_t                          fetch_victim;
   pick_t                          tap_pick;

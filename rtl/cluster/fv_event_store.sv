@@ -37,7 +37,6 @@ module fv_event_store
     output logic                                              o_mismatch
 );
 
-  localparam logic [STORE_PTR_W-1:0] DEPTH = STORE_PTR_W'(STORE_DEPTH);
   localparam logic [STORE_PTR_W-1:0] ROOM_LIMIT = STORE_PTR_W'(STORE_DEPTH - 2);
 
   typedef enum logic [1:0] {
@@ -403,6 +402,7 @@ module fv_event_store
 
   // ASSERTIONS
 `ifndef SYNTHESIS
+  localparam logic [STORE_PTR_W-1:0] DEPTH = STORE_PTR_W'(STORE_DEPTH);
   logic [ STORE_PTR_W-1:0] committed_used;
   logic [STORE_ADDR_W-1:0] read_offset;
 
