@@ -117,3 +117,38 @@ Not built or not run yet
   DRC deck run on one core and took 41 minutes for the configuration unit.
 * The default seed sweep (``make -f dv/tb/top.mk soak``) has not been run end to end. Its tests
   were run over 12 to 50 seeds each, 561 runs in all.
+
+Cluster engine
+--------------
+
+The entries below are those of the cluster engine. Its top-level suite lists its known failures in
+``dv/cluster/tb/known_failures.txt``, which the suite reports without failing CI.
+
+* ``equal_keys`` fails. Its first frame holds three hits of one pixel in one crossing next to a
+  seed, which the readout chip never sends. The engine claims all three under one mask bit, takes
+  the TOT of one of them and sets status bit 15 with a claim error, as the specification now
+  states. The test expects the model's record, which sums every TOT, and no flag. Proposal for the
+  architecture owner: keep the specification's outcome and have the test expect a flagged frame,
+  or have the CAM bank sum every claimed hit.
+* The chained test (``dv/cluster/chain``) passes at its default seed. At seeds 3 and 5 the readout
+  chip lost a hit that its own specification lets it lose (a second hit on a busy pixel, and a late
+  hit with the late flag), which the readout chip's model does not predict, so the chained
+  expectation holds a record that the engine rightly never saw.
+* Pipeline registers between the units (the corrector's stages, the receiver's and the store's
+  item registers, the output FIFO and the framer's word register) are not protected. An upset
+  there can corrupt a record without a flag. They lie outside the upset run's targets
+  (triplicated registers, SRAM words, CAM entries, event-list entries and input words).
+* A frame cut after trailer word 1 whose true CRC equals the sync word (one frame content in
+  65,536) is taken as complete, and the readout chip's resend then gives a second frame of the same
+  L1ID. A flipped input bit that turns a hit word 0 into a header word with the next L1ID opens a
+  flagged frame of its own. The specification states both limits.
+* An event-list entry with a double-bit upset is lost. It gives one frame with a zero header and
+  the internal-error flag, and where it was a dropped run the frames of its other L1IDs are lost.
+* After a long stop of the output, one-hit frames waiting behind 128-hit events that hold two
+  banks go through one bank at about 15 cycles per frame instead of about 9 until those events are
+  reached. This slows only the catch-up after a stop.
+* The three CAM banks take most of the engine's area (about 73,000 of the engine's 291,000 cells
+  each after synthesis).
+* ``make coverage`` and ``make formal`` cover the readout chip only. The cluster engine has no
+  line, branch or cover-point measurement and no proof yet, and its layout (``make pnr``) and
+  gate-level runs have not been done.
