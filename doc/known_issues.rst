@@ -149,6 +149,10 @@ The entries below are those of the cluster engine. Its top-level suite lists its
   reached. This slows only the catch-up after a stop.
 * The three CAM banks take most of the engine's area (about 73,000 of the engine's 291,000 cells
   each after synthesis).
+* The test command in a clean clone (``.ci/run``) took 56 min 48 s on an 8-core machine, above the
+  half hour that the requirements aim at. Most of the growth is the engine's 30 mutant rows, each
+  of which builds the engine's top or a unit testbench, and the engine's unit testbenches in the
+  coverage builds.
 * ``make coverage`` and ``make formal`` cover the readout chip only. The cluster engine has no
   line, branch or cover-point measurement and no proof yet, and its layout (``make pnr``) and
   gate-level runs have not been done.
