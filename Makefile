@@ -121,9 +121,18 @@ pnr-physical:
 # A unit test is dv/unit/UNIT/tb_NAME.f, the file list of its sources, testbench last, with top
 # module tb_NAME. It runs under Verilator and again under the four-state simulator. Every run
 # leaves a result line, and a run that fails to build or times out counts as failed.
+#
+# The Verilator builds of the unit tests and of the two top-level suites are also the coverage
+# builds (dv/coverage/coverage.mk), so make test leaves the data that make coverage merges. make
+# test runs every test again (RERUN=FORCE). make coverage sets RERUN empty and runs only the tests
+# whose sources changed since their last result, so make test followed by make coverage runs each
+# test once. UNIT_COVERAGE= builds the unit tests without coverage, as the mutant runs do.
+RERUN ?= FORCE
+UNIT_COVERAGE ?= 1
 UNIT_TESTS := $(patsubst dv/unit/%.f,%,$(sort $(wildcard dv/unit/*/tb_*.f)))
+UNIT_RESULTS := $(UNIT_TESTS:%=$(BUILD)/unit/%/verilator.result)
 TEST_RESULTS := \
-  $(UNIT_TESTS:%=$(BUILD)/unit/%/verilator.result) \
+  $(UNIT_RESULTS) \
   $(UNIT_TESTS:%=$(BUILD)/unit/%/sim4.result) \
   $(BUILD)/model/test_model.result
 
@@ -147,11 +156,19 @@ fi; \
 grep -E '^[0-9]+ passed, [0-9]+ failed' $(@D)/$(3).log | tail -1 | sed 's|^|  $(1): |' || true
 endef
 
-$(BUILD)/unit/%/verilator.result: FORCE
+# Any change to the RTL, the unit testbenches, the register headers or the cover points makes every
+# unit result stale.
+UNIT_DEPENDS := $(wildcard rtl/*.f rtl/*.sv rtl/*/*.sv dv/unit/*/* sw/*.h) $(COVERAGE_SOURCES)
+UNIT_COVERAGE_FLAGS = $(if $(UNIT_COVERAGE),$(COVERAGE_FLAGS) -f $(COVERAGE_LIST))
+
+$(BUILD)/unit/%/verilator.result: $(RERUN) $(UNIT_DEPENDS)
 	@mkdir -p $(@D)
-	@if $(VERILATOR) $(VERILATOR_TB_FLAGS) --Mdir $(@D)/verilator -f dv/unit/$*.f \
-	    --top-module $(notdir $*) -o $(notdir $*) > $(@D)/verilator_build.log 2>&1; then \
-	  $(call record_run,$* verilator,$(@D)/verilator/$(notdir $*),verilator_run); \
+	@rm -f $(@D)/coverage.dat
+	@if $(VERILATOR) $(VERILATOR_TB_FLAGS) $(UNIT_COVERAGE_FLAGS) --Mdir $(@D)/verilator \
+	    -f dv/unit/$*.f --top-module $(notdir $*) -o $(notdir $*) \
+	    > $(@D)/verilator_build.log 2>&1; then \
+	  $(call record_run,$* verilator,$(@D)/verilator/$(notdir $*) \
+	    $(if $(UNIT_COVERAGE),+verilator+coverage+file+$(@D)/coverage.dat),verilator_run); \
 	else \
 	  echo "BUILD $* verilator (see $(@D)/verilator_build.log)" > $@; \
 	fi

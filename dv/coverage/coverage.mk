@@ -1,6 +1,6 @@
 # COVERAGE BUILDS
-# Each run has a build of its own below build/coverage, so the builds of make test are left
-# alone. The bind modules with the cover points are compiled into these builds only.
+# The Verilator builds of make test carry the coverage counters and the bind modules with the
+# cover points, so the runs of make test give the data (see TESTS in the Makefile).
 COVERAGE_BUILD := $(BUILD)/coverage
 COVERAGE_FLAGS := --coverage-line --coverage-user dv/coverage/coverage.vlt
 COVERAGE_LIST := dv/coverage/cover.f
@@ -11,65 +11,80 @@ COVERAGE_TARGET ?= 90
 VERILATOR_COVERAGE ?= verilator_coverage
 PYTHON ?= python3
 
-COVERAGE_UNIT_RESULTS := $(UNIT_TESTS:%=$(COVERAGE_BUILD)/unit/%/result)
-COVERAGE_TOP_DIR := $(COVERAGE_BUILD)/top
-COVERAGE_TOP_BINARY := $(COVERAGE_TOP_DIR)/Vfv_roc_top
-COVERAGE_TOP_DATA := $(COVERAGE_TOP_DIR)/data
+# TOP-LEVEL SUITES
+# One coverage build per top runs that top's default suite for make test. The runner ends each
+# test in a child process with _exit(), so a bind module writes the coverage of each test from
+# its final block, one file per test. Each suite names its Verilator options, harness sources,
+# dependencies, extra files (the writer and the top's own cover points), and the title and
+# label of its result lines.
+SUITES := top cluster
+SUITE_TIMEOUT ?= 3600
 
-# UNIT RUNS
-# Built and run as make test does, with the coverage options and the bind modules added. A run
-# that stops on an error writes no data. The unit builds run at a lower priority, because the
-# top-level build and its suite take longest and decide the wall time.
-$(COVERAGE_BUILD)/unit/%/result: $(COVERAGE_SOURCES) FORCE
+SUITE_VFLAGS_top = $(TOP_VFLAGS)
+SUITE_CPP_top = $(TOP_CPP)
+SUITE_DEPENDS_top = $(TOP_DEPENDS)
+SUITE_FILES_top := dv/coverage/fv_roc_top_writer.sv
+SUITE_TITLE_top := top-level suite
+SUITE_LABEL_top := top-level
+
+SUITE_VFLAGS_cluster = $(CLUSTER_VFLAGS)
+SUITE_CPP_cluster = $(CLUSTER_CPP)
+SUITE_DEPENDS_cluster = $(CLUSTER_DEPENDS)
+SUITE_FILES_cluster := dv/coverage/fv_cluster_top_writer.sv
+SUITE_TITLE_cluster := cluster engine suite
+SUITE_LABEL_cluster := cluster engine
+
+SUITE_RESULTS := $(SUITES:%=$(COVERAGE_BUILD)/%/result)
+TEST_RESULTS += $(SUITE_RESULTS)
+
+.SECONDEXPANSION:
+$(COVERAGE_BUILD)/%/Vsuite: $$(SUITE_DEPENDS_$$*) $$(SUITE_FILES_$$*) $(COVERAGE_SOURCES) \
+    dv/coverage/fv_coverage_writer.cpp
 	@mkdir -p $(@D)
-	@rm -f $(@D)/coverage.dat
-	@if nice -n 10 $(VERILATOR) $(VERILATOR_TB_FLAGS) $(COVERAGE_FLAGS) --Mdir $(@D)/verilator \
-	    -f dv/unit/$*.f -f $(COVERAGE_LIST) --top-module $(notdir $*) -o $(notdir $*) \
-	    > $(@D)/build.log 2>&1; then \
-	  $(call record_run,$* coverage,$(@D)/verilator/$(notdir $*) \
-	    +verilator+coverage+file+$(@D)/coverage.dat,run); \
-	else \
-	  echo "BUILD $* coverage (see $(@D)/build.log)" > $@; \
-	fi
+	@$(VERILATOR) $(SUITE_VFLAGS_$*) $(COVERAGE_FLAGS) -f $(COVERAGE_LIST) $(SUITE_FILES_$*) \
+	  --Mdir $(@D) -o Vsuite --build-jobs $(JOBS) \
+	  $(abspath $(SUITE_CPP_$*) dv/coverage/fv_coverage_writer.cpp) > $(@D)/build.log 2>&1
 
-# TOP-LEVEL RUN
-# The runner ends each test in a child process with _exit(), so a bind module writes the
-# coverage of each test from its final block, one file per test.
-$(COVERAGE_TOP_BINARY): $(TOP_DEPENDS) $(COVERAGE_SOURCES) dv/coverage/fv_coverage_writer.cpp
-	@mkdir -p $(COVERAGE_TOP_DIR)
-	@echo "build top-level coverage model"
-	@$(VERILATOR) $(TOP_VFLAGS) $(COVERAGE_FLAGS) -f $(COVERAGE_LIST) \
-	  dv/coverage/fv_roc_top_writer.sv --Mdir $(COVERAGE_TOP_DIR) --build-jobs $(JOBS) \
-	  $(abspath $(TOP_CPP) dv/coverage/fv_coverage_writer.cpp) > $(COVERAGE_TOP_DIR)/build.log 2>&1
-
-$(COVERAGE_TOP_DIR)/result: FORCE
+$(COVERAGE_BUILD)/%/result: $(RERUN) $$(SUITE_DEPENDS_$$*) $$(SUITE_FILES_$$*) $(COVERAGE_SOURCES)
 	@mkdir -p $(@D)
-	@rm -rf $(COVERAGE_TOP_DATA) && mkdir -p $(COVERAGE_TOP_DATA)
-	@if $(MAKE) $(COVERAGE_TOP_BINARY); then \
-	  status=0; FV_COVERAGE_DIR=$(COVERAGE_TOP_DATA) timeout $(TOP_TIMEOUT) \
-	    $(COVERAGE_TOP_BINARY) -j $(JOBS) > $(@D)/run.log 2>&1 || status=$$?; \
-	  if [ $$status -eq 0 ]; then echo "PASS top-level suite coverage" > $@; \
+	@rm -rf $(@D)/data && mkdir -p $(@D)/data
+	@if $(MAKE) $(@D)/Vsuite; then \
+	  status=0; FV_COVERAGE_DIR=$(@D)/data timeout $(SUITE_TIMEOUT) $(@D)/Vsuite -j $(JOBS) \
+	    > $(@D)/run.log 2>&1 || status=$$?; \
+	  if [ $$status -eq 0 ]; then echo "PASS $(SUITE_TITLE_$*)" > $@; \
 	  elif [ $$status -eq 124 ]; then \
-	    echo "TIMEOUT top-level suite coverage (see $(@D)/run.log)" > $@; \
-	  else echo "FAIL top-level suite coverage (exit $$status, see $(@D)/run.log)" > $@; fi; \
+	    echo "TIMEOUT $(SUITE_TITLE_$*) (after $(SUITE_TIMEOUT) s, see $(@D)/run.log)" > $@; \
+	  else echo "FAIL $(SUITE_TITLE_$*) (exit $$status, see $(@D)/run.log)" > $@; fi; \
+	  grep -E '^(known failures|[0-9]+ passed, [0-9]+ failed)' $(@D)/run.log | \
+	    sed 's|^|  $(SUITE_LABEL_$*): |' || true; \
 	else \
-	  echo "BUILD top-level suite coverage (see $(@D)/build.log)" > $@; \
+	  echo "BUILD $(SUITE_TITLE_$*) (see $(@D)/build.log)" > $@; \
 	fi
 
 # MERGE AND REPORT
 # Every run is merged, then the report keeps the files of the synthesis list and applies the
-# exclusions. A run that left no result line is reported as missing.
+# exclusions. A run that left no result line, or a passing run that left no data, is reported as
+# missing.
 coverage: tools-present
 	@command -v $(VERILATOR_COVERAGE) > /dev/null || \
 	  { echo "missing tool: $(VERILATOR_COVERAGE)"; exit 1; }
 	@rm -f $(COVERAGE_BUILD)/merged.dat $(COVERAGE_BUILD)/merged.info $(COVERAGE_BUILD)/report.txt
 	@started=$$(date +%s); \
-	$(MAKE) -j $(JOBS) $(COVERAGE_TOP_DIR)/result $(COVERAGE_UNIT_RESULTS) || true; \
-	for result in $(COVERAGE_UNIT_RESULTS) $(COVERAGE_TOP_DIR)/result; do \
-	  cat $$result 2> /dev/null || echo "MISSING $$result"; \
+	$(MAKE) -j $(JOBS) RERUN= UNIT_COVERAGE=1 $(SUITE_RESULTS) $(UNIT_RESULTS) || true; \
+	for result in $(UNIT_RESULTS); do \
+	  if [ ! -f $$result ]; then echo "MISSING $$result"; \
+	  elif grep -q '^PASS' $$result && [ ! -f $$(dirname $$result)/coverage.dat ]; then \
+	    echo "MISSING data of $$result"; \
+	  else cat $$result; fi; \
 	done > $(COVERAGE_BUILD)/runs.txt; \
-	data=$$(ls $(COVERAGE_UNIT_RESULTS:%/result=%/coverage.dat) $(COVERAGE_TOP_DATA)/*.dat \
-	  2> /dev/null || true); \
+	for result in $(SUITE_RESULTS); do \
+	  if [ ! -f $$result ]; then echo "MISSING $$result"; \
+	  elif grep -q '^PASS' $$result && ! ls $$(dirname $$result)/data/*.dat > /dev/null 2>&1; then \
+	    echo "MISSING data of $$result"; \
+	  else head -1 $$result; fi; \
+	done >> $(COVERAGE_BUILD)/runs.txt; \
+	data=$$(ls $(UNIT_RESULTS:%/verilator.result=%/coverage.dat) \
+	  $(SUITE_RESULTS:%/result=%/data/*.dat) 2> /dev/null || true); \
 	if [ -n "$$data" ]; then \
 	  $(VERILATOR_COVERAGE) --write $(COVERAGE_BUILD)/merged.dat $$data > /dev/null; \
 	  $(VERILATOR_COVERAGE) --write-info $(COVERAGE_BUILD)/merged.info \

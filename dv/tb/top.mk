@@ -38,7 +38,8 @@ $(TOP_BINARY): $(TOP_DEPENDS)
 top-test: $(TOP_BINARY)
 	$(TOP_BINARY) -j $(TOP_JOBS) $(TOP_TESTS)
 
-# Result line for make test: PASS, FAIL, BUILD or TIMEOUT, as for the unit tests.
+# Result line of the suite alone: PASS, FAIL, BUILD or TIMEOUT, as for the unit tests. make test
+# runs the suite in its coverage build instead (dv/coverage/coverage.mk).
 $(TOP_RESULT): $(TOP_DEPENDS) FORCE
 	@mkdir -p $(@D)
 	@if $(MAKE) -f dv/tb/top.mk top-build > $(@D)/build.log 2>&1; then \
@@ -54,7 +55,6 @@ $(TOP_RESULT): $(TOP_DEPENDS) FORCE
 	  echo "BUILD top-level suite (see $(@D)/build.log)" > $@; \
 	fi
 
-TEST_RESULTS += $(TOP_RESULT)
 
 # SEED SWEEP
 # Not part of make test. Every test of SOAK_TESTS runs once per seed of SOAK_SEEDS, then each

@@ -39,7 +39,8 @@ $(CLUSTER_BINARY): $(CLUSTER_DEPENDS)
 cluster-test: $(CLUSTER_BINARY)
 	$(CLUSTER_BINARY) -j $(CLUSTER_JOBS) $(CLUSTER_TESTS)
 
-# Result line for make test: PASS, FAIL, BUILD or TIMEOUT.
+# Result line of the suite alone: PASS, FAIL, BUILD or TIMEOUT. make test runs the suite in its
+# coverage build instead (dv/coverage/coverage.mk).
 $(CLUSTER_RESULT): $(CLUSTER_DEPENDS) FORCE
 	@mkdir -p $(@D)
 	@if $(MAKE) -f dv/cluster/tb/cluster.mk cluster-build CLUSTER_BUILD=$(CLUSTER_BUILD) \
@@ -56,7 +57,6 @@ $(CLUSTER_RESULT): $(CLUSTER_DEPENDS) FORCE
 	  echo "BUILD cluster engine suite (see $(@D)/build.log)" > $@; \
 	fi
 
-TEST_RESULTS += $(CLUSTER_RESULT)
 
 # One test alone, as the mutant runs name it: $(CLUSTER_BUILD)/test/NAME.result
 $(CLUSTER_BUILD)/test/%.result: $(CLUSTER_DEPENDS) FORCE
