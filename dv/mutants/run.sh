@@ -58,9 +58,11 @@ run_one() {
       verdict="survived"
     fi
   else
+    # The unit tests build without coverage counters, and a test ends at its first error.
     rm -f "$copy/build/$test.result"
-    CCACHE_DIR="$root/build/ccache" make -C "$copy" JOBS="$build_jobs" \
-      TEST_TIMEOUT="$timeout_seconds" "build/$test.result" > "$copy/make.log" 2>&1 || true
+    CCACHE_DIR="$root/build/ccache" FV_STOP_AT_FIRST_ERROR=1 make -C "$copy" JOBS="$build_jobs" \
+      UNIT_COVERAGE= TEST_TIMEOUT="$timeout_seconds" "build/$test.result" > "$copy/make.log" 2>&1 \
+      || true
     case "$(cut -d' ' -f1 "$copy/build/$test.result" 2> /dev/null || echo BUILD)" in
       PASS) verdict="survived" ;;
       FAIL) verdict="killed" ;;
@@ -75,7 +77,8 @@ run_one() {
   printf '%s\t%s\t%s\t%s\n' "$id" "$verdict" "$test" "$file:${target:-$line}" | tee -a "$results"
 }
 
-# Mutants run side by side, each in its own copy, and share the compiler cache of the tree.
+# Mutants run side by side, each in its own copy, and share the compiler cache of the tree. Rows
+# whose test builds a whole top-level harness start first, because they take longest.
 jobs="${MUTANT_JOBS:-$(nproc)}"
 build_jobs="${MUTANT_BUILD_JOBS:-2}"
 selected=0
@@ -92,7 +95,8 @@ while IFS=$'\t' read -r id unit file line class operator old new test waiver; do
   done
   # Each job gets its own stdin, so nothing it runs can eat rows of the table.
   run_one "$id" "$file" "$line" "$old" "$new" "$test" "${waiver:--}" < /dev/null &
-done < "$table"
+done < <(awk -F'\t' '$9 ~ /^cluster\/test\// { print; next } { rest[++n] = $0 }
+    END { for (row = 1; row <= n; row++) print rest[row] }' "$table")
 wait
 
 if [ "$selected" -eq 0 ]; then

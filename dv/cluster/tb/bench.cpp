@@ -3,6 +3,7 @@
 #include <algorithm>
 #include <cinttypes>
 #include <cstdio>
+#include <cstdlib>
 
 #include "Vfv_cluster_top.h"
 #include "verilated.h"
@@ -101,12 +102,15 @@ double Bench::seconds() const {
   return std::chrono::duration<double>(std::chrono::steady_clock::now() - started_).count();
 }
 
+// The mutant runs set FV_STOP_AT_FIRST_ERROR, so a test that has failed ends there.
 void Bench::error(const std::string& text) {
+  static const bool stop_at_first = std::getenv("FV_STOP_AT_FIRST_ERROR") != nullptr;
   ++errors_;
   if (errors_ <= kMaxReported)
     std::printf("  ERROR %s, cycle %" PRIu64 ": %s\n", name_.c_str(), cycle_, text.c_str());
   else if (errors_ == kMaxReported + 1)
     std::printf("  ERROR %s: further errors not shown\n", name_.c_str());
+  if (stop_at_first) throw TestAbort("stopped at the first error");
 }
 
 void Bench::tolerate_assertions() {
