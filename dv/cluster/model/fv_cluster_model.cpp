@@ -67,14 +67,17 @@ constexpr int kCountDiscarded = 3;
 constexpr int kCountWordErrors = 4;
 constexpr int kCountOverfull = 7;
 constexpr int kCountCalFallbacks = 8;
+constexpr int kCountClaimErrors = 15;
 
 constexpr int kStickyInput = 0;
 constexpr int kStickyOverfull = 2;
+constexpr int kStickyInternal = 4;
 
 // OUTPUT STATUS FLAGS
 constexpr int kFlagInputError = 10;
 constexpr int kFlagOverfull = 12;
 constexpr int kFlagFallback = 14;
+constexpr int kFlagInternal = 15;
 
 // CORRECTION
 constexpr int64_t kBinNumerator = 3125 * 256;
@@ -90,6 +93,7 @@ constexpr size_t kCamEntries = 128;
 constexpr unsigned kOffsetMax = 15;
 constexpr unsigned kTagModulus = 1024;
 constexpr unsigned kTotSumMax = 1023;
+constexpr uint16_t kTotSumBits = 0x07FE;  // record word 2
 
 // Division rounding towards minus infinity, for the shifts of signed values.
 int64_t floor_shift(int64_t value, int shift) {
@@ -122,6 +126,17 @@ uint32_t bin_width(uint32_t cal, uint32_t cal_min, uint32_t cal_max, uint32_t bi
   if (fallback) *fallback = !in_range;
   if (!in_range) return bin_default;
   return static_cast<uint32_t>(kBinNumerator / cal);
+}
+
+bool frame_matches(const Frame& expected, const std::vector<uint16_t>& seen) {
+  if (seen.size() != expected.words.size()) return false;
+  if (expected.undefined.empty()) return seen == expected.words;
+
+  for (size_t index = 0; index < seen.size(); ++index)
+    if ((seen[index] ^ expected.words[index]) & ~expected.undefined[index]) return false;
+  uint16_t crc = kCrcInitial;
+  for (size_t index = 0; index + 1 < seen.size(); ++index) crc = crc16_step(crc, seen[index], 16);
+  return crc == seen.back();
 }
 
 int32_t corrected_time(uint32_t toa, uint32_t tot, uint32_t bin, int16_t c0, int16_t c1,
@@ -467,6 +482,7 @@ std::vector<ClusterModel::Record> ClusterModel::cluster(const Event& event) cons
       claimed[index] = true;
       int position = (column_offset + 1) * 3 + (row_offset + 1);
       if (position > 4) --position;  // the seed takes the centre of the 3 x 3 square
+      if (record.mask >> position & 1) record.pixel_claimed_twice = true;
       record.mask |= 1u << position;
       record.tot_sum += hit.tot;
       record.quality = record.quality || hit.fallback || hit.coef_error;
@@ -492,6 +508,7 @@ void ClusterModel::send(const Event& event, uint16_t roc_status) {
   frame.words.push_back(event.header[2]);
 
   bool fallback = false;
+  bool claim_error = false;
   for (const Record& record : records) {
     const uint64_t bits = (uint64_t{1} << 47) | (uint64_t{record.column} << 43) |
                           (uint64_t{record.row} << 39) | (uint64_t{record.offset} << 35) |
@@ -503,12 +520,20 @@ void ClusterModel::send(const Event& event, uint16_t roc_status) {
     frame.words.push_back(static_cast<uint16_t>(bits >> 16));
     frame.words.push_back(static_cast<uint16_t>(bits));
     fallback = fallback || record.quality;
+
+    // Two hits of one pixel under one mask bit leave the TOT sum open.
+    if (record.pixel_claimed_twice) {
+      frame.undefined.resize(frame.words.size(), 0);
+      frame.undefined.back() = kTotSumBits;
+      claim_error = true;
+    }
   }
 
   uint16_t status = roc_status;
   if (event.input_error) status |= 1 << kFlagInputError;
   if (overfull) status |= 1 << kFlagOverfull;
   if (fallback) status |= 1 << kFlagFallback;
+  if (claim_error) status |= 1 << kFlagInternal;
   frame.words.push_back(
       static_cast<uint16_t>((kTrailerCode << 12) | (records.size() & kCountMask)));
   frame.words.push_back(status);
@@ -516,10 +541,18 @@ void ClusterModel::send(const Event& event, uint16_t roc_status) {
   uint16_t crc = kCrcInitial;
   for (uint16_t word : frame.words) crc = crc16_step(crc, word, 16);
   frame.words.push_back(crc);
+  if (claim_error) {
+    frame.undefined.resize(frame.words.size(), 0);
+    frame.undefined.back() = 0xFFFF;
+  }
 
   if (overfull) {
     step_counter(kCountOverfull);
     set_sticky(kStickyOverfull);
+  }
+  if (claim_error) {
+    step_counter(kCountClaimErrors);
+    set_sticky(kStickyInternal);
   }
   step_counter(kCountFramesOut);
   frames_.push_back(frame);

@@ -10,6 +10,7 @@ namespace fvc {
 // One output frame, header word 0 to trailer word 2, with what the model knows of its input.
 struct Frame {
   std::vector<uint16_t> words;
+  std::vector<uint16_t> undefined;  // per word, bits the specification leaves open; empty if none
   uint16_t l1id = 0;
   uint16_t roc_status = 0;   // input trailer status bits 9:0 (0 for a frame closed by a header)
   unsigned stored_hits = 0;  // hits of the input frame
@@ -23,6 +24,10 @@ int32_t corrected_time(uint32_t toa, uint32_t tot, uint32_t bin, int16_t c0, int
 
 // Link CRC-16 (polynomial 0x1021, no reflection) stepped over the low bits of data, MSB first.
 uint16_t crc16_step(uint16_t crc, uint32_t data, int bits);
+
+// An output frame against the model's: equal outside the open bits, and where bits are open the
+// CRC word must still cover the words seen.
+bool frame_matches(const Frame& expected, const std::vector<uint16_t>& seen);
 
 class ClusterModel {
  public:
@@ -72,6 +77,7 @@ class ClusterModel {
     int32_t time = 0;
     unsigned tot_sum = 0;
     bool quality = false;
+    bool pixel_claimed_twice = false;  // TOT sum undefined, claim check fails
   };
 
   // RECEIVER

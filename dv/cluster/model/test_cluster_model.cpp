@@ -70,6 +70,7 @@ enum CounterNumber {
   kWordErrors = 4,
   kOverfull = 7,
   kCalFallbacks = 8,
+  kClaimErrors = 15,
 };
 
 struct HitFields {
@@ -293,6 +294,71 @@ void test_order_keys() {
               {0x1080, 0x0000, 0x0000, 0x8F80, 0x0026, 0x2028, 0x9108, 0x004C, 0x4828, 0x9108,
                0x0026, 0x2028, 0x9118, 0x0026, 0x2028, 0x2004, 0x0000, 0xCC5A},
               "order frame words");
+}
+
+// Three hits of one neighbour pixel in the seed's crossing: one mask bit, TOT sum open, frame
+// flagged with status bit 15. Times are 25 ps a TOA count at code 125.
+void test_pixel_claimed_twice() {
+  const std::vector<uint16_t> header = {0x1040, 0x0000, 0x1909};
+  const std::vector<HitFields> hits = {
+      {8, 8, 300, 150, 125, 100}, {8, 9, 305, 150, 125, 100}, {8, 9, 310, 150, 125, 100},
+      {8, 9, 300, 150, 125, 100}};
+  ClusterModel model;
+  model.input_word(kSync);
+  send(model, input_frame(header, hits, 0x0000));
+  model.input_word(kIdle);
+
+  Frame frame;
+  check(model.pop_frame(&frame), "frame with a pixel claimed twice sent");
+  check_words(std::vector<uint16_t>(frame.words.begin(), frame.words.begin() + 5),
+              {0x1040, 0x0000, 0x1909, 0xC408, 0x80EA}, "pixel claimed twice: header and mask");
+  check_equal(frame.words.size(), 9, "pixel claimed twice: one record");
+  check_equal(frame.words[5] & ~0x07FE, 0x6000, "pixel claimed twice: time and quality");
+  check_words(std::vector<uint16_t>(frame.words.begin() + 6, frame.words.end() - 1),
+              {0x2001, 0x8000}, "pixel claimed twice: trailer with status bit 15");
+  check_words(frame.undefined, {0, 0, 0, 0, 0, 0x07FE, 0, 0, 0xFFFF},
+              "pixel claimed twice: TOT sum and CRC open");
+  check_equal(counter(model, kClaimErrors), 1, "pixel claimed twice: claim error counted");
+  check_equal(model.read_register(kStatus), 0x10, "pixel claimed twice: sticky internal");
+
+  // any TOT sum passes with its own CRC, nothing else
+  std::vector<uint16_t> seen = {0x1040, 0x0000, 0x1909, 0xC408, 0x80EA, 0x6258, 0x2001, 0x8000};
+  auto with_crc = [](std::vector<uint16_t> words) {
+    uint16_t crc = 0xFFFF;
+    for (uint16_t word : words) crc = crc16_step(crc, word, 16);
+    words.push_back(crc);
+    return words;
+  };
+  check(frame_matches(frame, with_crc(seen)), "pixel claimed twice: TOT sum 300 matches");
+  std::vector<uint16_t> bad_crc = with_crc(seen);
+  bad_crc.back() ^= 1;
+  check(!frame_matches(frame, bad_crc), "pixel claimed twice: wrong CRC differs");
+  std::vector<uint16_t> no_flag = seen;
+  no_flag[7] = 0x0000;
+  check(!frame_matches(frame, with_crc(no_flag)), "pixel claimed twice: missing flag differs");
+  std::vector<uint16_t> quality = seen;
+  quality[5] |= 1;
+  check(!frame_matches(frame, with_crc(quality)), "pixel claimed twice: quality bit differs");
+
+  // in single-hit mode every hit is its own record
+  model.write_register(kMode, 3);
+  send(model, input_frame({0x1041, 0x0000, 0x1909}, hits, 0x0000));
+  model.input_word(kIdle);
+  check(model.pop_frame(&frame), "single hits of one pixel sent");
+  check_equal(frame.words.size(), 18, "single hits of one pixel: four records");
+  check(frame.undefined.empty() && frame.words[16] == 0x0000,
+        "single hits of one pixel: nothing open, no flag");
+
+  // a second hit of the pixel outside the time cut seeds a record of its own
+  model.write_register(kMode, 2);
+  send(model, input_frame({0x1042, 0x0000, 0x1909},
+                          {hits[0], hits[1], {8, 9, 400, 150, 125, 100}}, 0x0000));
+  model.input_word(kIdle);
+  check(model.pop_frame(&frame), "one pixel inside and outside the cut sent");
+  check_equal(frame.words.size(), 12, "one pixel inside and outside the cut: two records");
+  check(frame.undefined.empty() && frame.words[10] == 0x0000,
+        "one pixel inside and outside the cut: nothing open, no flag");
+  check_equal(counter(model, kClaimErrors), 1, "claim error counted once");
 }
 
 void test_coefficients_in_frame() {
@@ -627,6 +693,7 @@ int main() {
   test_mask_and_time_cut();
   test_coefficients_in_frame();
   test_order_keys();
+  test_pixel_claimed_twice();
   test_cut_frame();
   test_sync_trailer();
   test_crc_error();

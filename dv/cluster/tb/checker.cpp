@@ -116,14 +116,17 @@ void Checker::frame(const OutputFrame& seen) {
              std::to_string(allowed));
   }
 
-  if ((status >> kFlagInternal & 1) && !allow_internal)
+  // The model sets status bit 15 itself where a seed claims two hits of one pixel.
+  uint16_t predicted = want.frame.words[want.frame.words.size() - 2];
+  uint16_t unpredicted = status & ~predicted;
+  if ((unpredicted >> kFlagInternal & 1) && !allow_internal)
     report("internal error flag without an upset, L1ID " + std::to_string(want.frame.l1id) +
            "\n    model " + frame_text(want.frame.words) + "\n    seen  " + frame_text(words));
-  if (status & kUnpredictableFlags) {
+  if (unpredicted & kUnpredictableFlags) {
     loose(seen, want);
     return;
   }
-  if (words == want.frame.words) {
+  if (fvc::frame_matches(want.frame, words)) {
     ++tally_.exact;
     if (verbose)
       std::printf("    frame L1ID %u equal, %d records, header %" PRIu64 " trailer %" PRIu64
@@ -156,7 +159,7 @@ void Checker::resynchronize(const OutputFrame& seen, const Expected& want) {
     expected_.erase(expected_.begin(), expected_.begin() + static_cast<std::ptrdiff_t>(index));
     Expected match = expected_.front();
     expected_.pop_front();
-    if (match.frame.words == seen.words)
+    if (fvc::frame_matches(match.frame, seen.words))
       ++tally_.exact;
     else
       report("frame of L1ID " + std::to_string(l1id) + " differs from the model as well");
@@ -209,9 +212,10 @@ void Checker::loose(const OutputFrame& seen, const Expected& want) {
   if (truncated) return;
 
   // dropped flag alone: an event after a run overflow, otherwise the model's frame
+  const std::vector<uint16_t>& open = want.frame.undefined;
   bool same = words.size() == model.size();
   for (size_t index = 0; same && index + 2 < words.size(); ++index)
-    same = words[index] == model[index];
+    same = ((words[index] ^ model[index]) & ~(open.empty() ? 0 : open[index])) == 0;
   same = same && (status & ~(1u << kFlagDropped)) == model_status;
   if (!same) {
     ++tally_.unflagged_differences;
