@@ -251,9 +251,10 @@ an uncorrectable start or end word are sent as read.
 Frames leave in the order in which their headers arrived, one per kept event, and an output frame
 is never longer than its input frame. A truncated frame holds at most one record per input hit.
 
-The readout chip never sends two hits of one pixel in one crossing. Should a frame hold such hits
-next to a seed, the seed claims them all, the record has one mask bit for them and its TOT sum is
-not defined, and the claim check sets status bit 15 and steps the claim-error counter.
+The readout chip never sends two hits of one pixel in one crossing. Should a seed still claim two
+or more hits of one pixel by the rule of Clustering, the record has one mask bit for that pixel and
+its TOT sum is not defined. Its other fields follow the rules above. The claim check then sets
+status bit 15 of the frame and steps the claim-error counter.
 
 Event store, truncation and dropped events
 ------------------------------------------
