@@ -3,7 +3,8 @@ BUILD ?= build
 CHAIN_BUILD ?= $(BUILD)/chain
 CHAIN_RESULT_DIR ?= $(BUILD)/cluster_chain
 CHAIN_JOBS ?= 4
-CHAIN_SEED ?= 1
+CHAIN_SEEDS ?= 1,2,3
+CHAIN_THREADS ?= 2
 CHAIN_TIMEOUT ?= 600
 
 CHAIN_BINARY := $(CHAIN_BUILD)/Vfv_chain_top
@@ -13,7 +14,7 @@ CHAIN_RESULT := $(CHAIN_RESULT_DIR)/suite.result
 CHAIN_ROC_LIST := rtl/fv_roc_sim.f
 CHAIN_ENGINE_RTL := $(filter-out $(shell cat rtl/fv_roc.f),$(shell cat rtl/fv_cluster.f))
 CHAIN_RTL := dv/cluster/chain/fv_chain_top.sv
-CHAIN_CPP := $(wildcard dv/cluster/chain/*.cpp) dv/tb/agents.cpp dv/tb/link_parser.cpp \
+CHAIN_CPP := $(wildcard dv/cluster/chain/*.cpp) dv/tb/agents.cpp dv/tb/link_parser.cpp dv/tb/checker.cpp \
 	dv/model/fv_model.cpp dv/cluster/model/fv_cluster_model.cpp
 CHAIN_DEPENDS := $(CHAIN_CPP) $(CHAIN_RTL) $(wildcard dv/cluster/chain/*.h dv/tb/*.h \
 	dv/model/*.h dv/cluster/model/*.h) sw/fv_cluster_regs.h \
@@ -39,17 +40,18 @@ $(CHAIN_BINARY): $(CHAIN_DEPENDS)
 	@mkdir -p $(CHAIN_BUILD)
 	$(VERILATOR) $(CHAIN_VFLAGS) $(abspath $(CHAIN_CPP))
 
+# CHAIN_SEEDS lists seeds and ranges (1,2,3 or 1-8); two runs per seed share CHAIN_THREADS threads.
 chain-test: $(CHAIN_BINARY)
-	$(CHAIN_BINARY) --seed $(CHAIN_SEED)
+	$(CHAIN_BINARY) --seeds $(CHAIN_SEEDS) -j $(CHAIN_THREADS)
 
 # Result line for make test: PASS, FAIL, BUILD or TIMEOUT, as for the unit tests.
 $(CHAIN_RESULT): $(CHAIN_DEPENDS) FORCE
 	@mkdir -p $(@D)
 	@if $(MAKE) -f dv/cluster/chain/chain.mk chain-build CHAIN_BUILD=$(CHAIN_BUILD) \
 	    > $(@D)/build.log 2>&1; then \
-	  status=0; timeout $(CHAIN_TIMEOUT) $(CHAIN_BINARY) --seed $(CHAIN_SEED) \
-	    > $(@D)/run.log 2>&1 || status=$$?; \
-	  if [ $$status -eq 0 ]; then echo "PASS chained test" > $@; \
+	  status=0; timeout $(CHAIN_TIMEOUT) $(CHAIN_BINARY) --seeds $(CHAIN_SEEDS) \
+	    -j $(CHAIN_THREADS) > $(@D)/run.log 2>&1 || status=$$?; \
+	  if [ $$status -eq 0 ]; then echo "PASS chained test (seeds $(CHAIN_SEEDS))" > $@; \
 	  elif [ $$status -eq 124 ]; then \
 	    echo "TIMEOUT chained test (after $(CHAIN_TIMEOUT) s, see $(@D)/run.log)" > $@; \
 	  else echo "FAIL chained test (exit $$status, see $(@D)/run.log)" > $@; fi; \

@@ -43,15 +43,6 @@ void set_field(Words& words, int lsb, int width, uint32_t value) {
   }
 }
 
-uint16_t crc_update(uint16_t crc, uint16_t word) {
-  for (int bit = 15; bit >= 0; --bit) {
-    bool feedback = ((crc >> 15) ^ (word >> bit)) & 1;
-    crc = static_cast<uint16_t>(crc << 1);
-    if (feedback) crc ^= 0x1021;
-  }
-  return crc;
-}
-
 std::string words_text(const std::vector<uint16_t>& words, size_t from, size_t count) {
   std::string text;
   for (size_t index = from; index < words.size() && index < from + count; ++index)
@@ -70,40 +61,6 @@ std::string record_text(uint16_t word0, uint16_t word1, uint16_t word2) {
 
 }  // namespace
 
-// LINK ENCODING
-
-std::vector<uint16_t> encode_frame(const fv::Frame& frame) {
-  std::vector<uint16_t> words;
-  words.push_back(static_cast<uint16_t>(0x1000 | (frame.l1id & 0xFFF)));
-  words.push_back(static_cast<uint16_t>(((frame.bcid & 0xFFF) << 4) |
-                                        ((frame.trigger_type & 0x3) << 2) |
-                                        (frame.overflow ? 0x2 : 0x0)));
-  words.push_back(static_cast<uint16_t>(((frame.tag & 0x3FF) << 6) | ((frame.before & 0x7) << 3) |
-                                        (frame.after & 0x7)));
-
-  int count = 0;
-  for (const auto& quadrant : frame.hits) {
-    for (const fv::Hit& hit : quadrant) {
-      uint64_t bits = (static_cast<uint64_t>(hit.column & 0xF) << 43) |
-                      (static_cast<uint64_t>(hit.row & 0xF) << 39) |
-                      (static_cast<uint64_t>(hit.toa & 0x3FF) << 29) |
-                      (static_cast<uint64_t>(hit.tot & 0x1FF) << 20) |
-                      (static_cast<uint64_t>(hit.cal & 0x3FF) << 10) | (hit.tag & 0x3FF);
-      words.push_back(static_cast<uint16_t>(0x8000 | (bits >> 32)));
-      words.push_back(static_cast<uint16_t>(bits >> 16));
-      words.push_back(static_cast<uint16_t>(bits));
-      ++count;
-    }
-  }
-  words.push_back(static_cast<uint16_t>(0x2000 | (count & 0xFFF)));
-  words.push_back(static_cast<uint16_t>(frame.status & 0xFFFF));
-
-  uint16_t crc = 0xFFFF;
-  for (uint16_t word : words) crc = crc_update(crc, word);
-  words.push_back(crc);
-  return words;
-}
-
 // SETUP
 
 ChainBench::ChainBench(const RunSetup& setup)
@@ -111,7 +68,10 @@ ChainBench::ChainBench(const RunSetup& setup)
       random_(setup.seed * 13 + 5),
       noise_(setup.seed * 7 + 3),
       front_end_(setup.seed * 3 + 1),
-      commands_(setup.seed * 5 + 2) {
+      commands_(setup.seed * 5 + 2),
+      readout_checker_(
+          model_, [this](const std::string& text) { readout_error(text); },
+          [this](int64_t crossing) { return strobe_cycle(crossing); }) {
   context_ = std::make_unique<VerilatedContext>();
   context_->randReset(2);
   context_->randSeed(static_cast<int>(setup.seed & 0x7FFFFFFF) | 1);
@@ -127,8 +87,12 @@ ChainBench::ChainBench(const RunSetup& setup)
   i2c_.set_device(FV_CLUSTER_I2C_ADDRESS(engine_pins));
   i2c_.set_period(kSclPeriod);
 
-  parser_.on_frame = [this](const tb::LinkFrame& frame) { readout_frame(frame); };
-  parser_.on_error = [this](const std::string& text) { note("readout " + text); };
+  parser_.on_frame = [this](const tb::LinkFrame& frame) {
+    link_words_[frame.frame.l1id] = frame.words;
+    readout_checker_.frame(frame, model_.crossings());
+  };
+  parser_.on_cut = [this](const tb::LinkCut& cut) { readout_checker_.cut(cut); };
+  parser_.on_error = [this](const std::string& text) { readout_error("link " + text); };
 
   top_->i_roc_clk = 0;
   top_->i_cluster_clk = 0;
@@ -190,6 +154,8 @@ void ChainBench::cycle(bool roc_clock, uint8_t strobe) {
   context_->timeInc(1);
   bool taken = top_->o_valid && top_->i_ready;
   uint16_t word = top_->o_word;
+  bool link_valid = top_->o_link_valid;
+  uint16_t link_word = top_->o_link_word;
 
   top_->i_roc_clk = roc_clock;
   top_->i_cluster_clk = 1;
@@ -202,6 +168,7 @@ void ChainBench::cycle(bool roc_clock, uint8_t strobe) {
     aborted_ = true;
     return;
   }
+  if (cluster_rst_n_ && link_valid) take_link_word(link_word);
   if (cluster_rst_n_ && taken) take_output(word);
   if (roc_clock) {
     rst_sample_[1] = rst_sample_[0];
@@ -213,9 +180,11 @@ void ChainBench::cycle(bool roc_clock, uint8_t strobe) {
 void ChainBench::enter_readout_reset() {
   reset_entered_ = true;
   model_.reset();
+  readout_checker_.reset();
   parser_.reset();
   front_end_.clear();
   commands_.clear();
+  strobe_cycles_.assign(1, 0);
 }
 
 // One crossing of the readout chip as its own harness runs it: the crossing is functional once
@@ -232,7 +201,12 @@ void ChainBench::crossing() {
     in = front_end_.next(number);
     in.command = commands_.next(number);
     model_.crossing(in);
-    take_model_frames();
+    readout_checker_.crossing_done(number);
+    strobe_cycles_.push_back(cycle_ + 1);
+    if (fv::decode_command(in.command).command == fv::Command::kLinkReset) {
+      parser_.expect_burst(cycle_ + 1);
+      readout_checker_.link_reset_sent(number);
+    }
   }
   drive_front_end(in);
   cycle(true, 1);
@@ -348,13 +322,12 @@ void ChainBench::configure_engine() {
 }
 
 // The readout chip leaves reset at its register defaults, which are the target setup. Its start-up
-// sync burst arms the engine's receiver, and the same burst is given to the cluster model.
+// sync burst arms the engine's receiver.
 void ChainBench::start_readout() {
   roc_running_ = true;
   for (int index = 0; index < 4; ++index) crossing();
   roc_reset_request_ = false;
   while (!functional_ && !aborted_) crossing();
-  for (int index = 0; index < 16; ++index) cluster_.input_word(fv::kSyncWord);
 }
 
 void ChainBench::run_traffic() {
@@ -372,13 +345,17 @@ void ChainBench::run_traffic() {
 
 void ChainBench::drain() {
   for (int index = 0; index < kDrainCrossings && !aborted_; ++index) {
-    bool done = model_.expected().empty() && expected_.empty() && output_.empty() &&
+    bool done = !readout_checker_.outstanding() && expected_.empty() && output_.empty() &&
                 !parser_.in_frame();
     if (done) break;
     crossing();
   }
   for (int index = 0; index < 200; ++index) crossing();
   tally_.l1as = commands_.l1as();
+
+  // before the readout chip's reset clears its model
+  parser_.finish();
+  readout_checker_.finish();
 }
 
 // The readout chip goes back into reset, which holds its link valid low, and its clock stops.
@@ -416,28 +393,29 @@ void ChainBench::check_engine_registers() {
 
 // FRAMES
 
-void ChainBench::take_model_frames() {
-  auto& queue = model_.expected();
-  while (!queue.empty() && fv::window_complete(queue.front(), model_.crossings())) {
-    feed_cluster_model(queue.front());
-    queue.pop_front();
-  }
+// crossings not yet run are placed two cycles apart after the last one
+uint64_t ChainBench::strobe_cycle(int64_t crossing) const {
+  if (crossing < 1 || strobe_cycles_.empty()) return 0;
+  int64_t last = static_cast<int64_t>(strobe_cycles_.size()) - 1;
+  if (crossing > last) return strobe_cycles_.back() + 2 * (crossing - last);
+  return strobe_cycles_[crossing];
 }
 
-void ChainBench::feed_cluster_model(const fv::ExpectedFrame& expected) {
-  const fv::Frame& frame = expected.frame;
-  std::vector<uint16_t> words = encode_frame(frame);
-  if (words != fv::frame_words(frame))
-    note(format("readout frame L1ID %d: the link encoding differs from the readout chip's model",
-                frame.l1id));
-  ++tally_.model_frames;
-  readout_words_[frame.l1id] = words;
-  readout_expected_[frame.l1id] = expected;
+void ChainBench::readout_error(const std::string& text) {
+  ++tally_.readout_errors;
+  note("readout chip: " + text);
+}
 
-  for (uint16_t word : words) cluster_.input_word(word);
-  cluster_.input_word(fv::kIdleWord);
+// The engine's model takes every word that the engine samples, so it sees the readout chip's
+// frames as sent, losses and fill included.
+void ChainBench::take_link_word(uint16_t word) {
+  ++tally_.link_words;
+  cluster_.input_word(word);
   fvc::Frame out;
-  while (cluster_.pop_frame(&out)) expected_.push_back(out);
+  while (cluster_.pop_frame(&out)) {
+    ++tally_.model_frames;
+    expected_.push_back(out);
+  }
 }
 
 // Output frames are cut by position: a header, then records (bit 15 set) until the trailer.
@@ -462,13 +440,13 @@ void ChainBench::take_output(uint16_t word) {
 void ChainBench::compare(const std::vector<uint16_t>& seen) {
   if (expected_.empty()) {
     ++tally_.mismatches;
-    note(format("engine frame L1ID %d with no frame from the chained models:%s", seen[0] & 0xFFF,
+    note(format("engine frame L1ID %d with no frame from the engine's model:%s", seen[0] & 0xFFF,
                 words_text(seen, 0, 12).c_str()));
     return;
   }
   fvc::Frame want = expected_.front();
   expected_.pop_front();
-  if (want.words != seen) {
+  if (!fvc::frame_matches(want, seen)) {
     ++tally_.mismatches;
     report_mismatch(want, seen);
     return;
@@ -481,17 +459,16 @@ void ChainBench::compare(const std::vector<uint16_t>& seen) {
   for (size_t index = 0; index < records; ++index)
     if ((seen[3 + 3 * index + 1] >> 11) & 0xFF) ++tally_.claimed;
   if (seen[seen.size() - 2] & (1 << 14)) ++tally_.fallback_frames;
-  readout_words_.erase(want.l1id);
-  readout_expected_.erase(want.l1id);
+  link_words_.erase(want.l1id);
 }
 
 void ChainBench::report_mismatch(const fvc::Frame& want, const std::vector<uint16_t>& seen) {
-  note(format("engine frame %d differs from the chained models (L1ID expected %d, seen %d)",
+  note(format("engine frame %d differs from the engine's model (L1ID expected %d, seen %d)",
               static_cast<int>(tally_.engine_frames), want.l1id, seen[0] & 0xFFF));
   if (reported_ > kMaxReported) return;
-  auto input = readout_words_.find(want.l1id);
-  if (input != readout_words_.end())
-    log_ += format("      readout frame:%s\n",
+  auto input = link_words_.find(want.l1id);
+  if (input != link_words_.end())
+    log_ += format("      link frame:%s\n",
                    words_text(input->second, 0, input->second.size()).c_str());
   log_ += format("      expected:%s\n", words_text(want.words, 0, want.words.size()).c_str());
   log_ += format("      seen:    %s\n", words_text(seen, 0, seen.size()).c_str());
@@ -510,89 +487,38 @@ void ChainBench::report_mismatch(const fvc::Frame& want, const std::vector<uint1
   }
 }
 
-// The link between the two tops is compared with the readout chip's model as well, to tell a
-// difference of the readout chip from one of the engine. Hit order within a quadrant is free.
-void ChainBench::readout_frame(const tb::LinkFrame& link) {
-  ++tally_.readout_frames;
-  auto found = readout_words_.find(link.frame.l1id);
-  if (found == readout_words_.end()) {
-    ++tally_.readout_differences;
-    note(format("readout frame L1ID %d on the link before the readout chip's model gave it",
-                link.frame.l1id));
-    return;
-  }
-  std::vector<uint16_t> seen, want = found->second;
-  for (uint16_t word : link.words)
-    if (word != fv::kFillWord) seen.push_back(word);
-  auto hits = [](std::vector<uint16_t> words) {
-    std::vector<uint64_t> list;
-    for (size_t index = 3; index + 3 < words.size(); index += 3)
-      list.push_back((static_cast<uint64_t>(words[index]) << 32) |
-                     (static_cast<uint64_t>(words[index + 1]) << 16) | words[index + 2]);
-    std::sort(list.begin(), list.end());
-    return list;
-  };
-  bool same_header = std::equal(want.begin(), want.begin() + 3, seen.begin());
-  bool same_trailer = seen.size() >= 6 && seen[seen.size() - 3] == want[want.size() - 3] &&
-                      seen[seen.size() - 2] == want[want.size() - 2];
-  if (same_header && same_trailer && hits(seen) == hits(want)) return;
-  ++tally_.readout_differences;
-  note(format("readout frame L1ID %d on the link differs from the readout chip's model: "
-              "%zu hits, status 0x%04X; model %zu hits, status 0x%04X",
-              link.frame.l1id, link.hit_words.size(), seen.size() >= 2 ? seen[seen.size() - 2] : 0,
-              (want.size() - 6) / 3, want[want.size() - 2]) +
-       loss_causes(link, readout_expected_[link.frame.l1id]));
-}
-
-// Names each model hit missing from the link with the cause that the readout chip's
-// specification allows for it, as its own harness excuses them.
-std::string ChainBench::loss_causes(const tb::LinkFrame& link,
-                                    const fv::ExpectedFrame& expected) const {
-  std::string text;
-  int64_t first = expected.trigger_crossing - expected.frame.before;
-  for (const auto& quadrant : expected.frame.hits) {
-    for (const fv::Hit& hit : quadrant) {
-      bool found = false;
-      for (uint64_t word : link.hit_words) found |= fv::unpack_hit(word) == hit;
-      if (found) continue;
-      int64_t crossing =
-          first + ((hit.tag - first) % fv::kTagModulus + fv::kTagModulus) % fv::kTagModulus;
-      int status = link.frame.status;
-      const char* cause = "no cause";
-      if ((status & fv::status_quadrant_bit(fv::column_quadrant(hit.column))) &&
-          (status & (fv::kStatusDropped | fv::kStatusLate)))
-        cause = status & fv::kStatusLate ? "late flag" : "dropped flag";
-      else if (model_.second_hit_possible_at(fv::pixel_index(hit.column, hit.row), crossing))
-        cause = "possible lost second hit";
-      text += format("; missing pixel (%d,%d) toa %d tot %d of crossing %" PRId64 ", %s",
-                     hit.column, hit.row, hit.toa, hit.tot, crossing, cause);
-    }
-  }
-  return text;
-}
-
 void ChainBench::check_frames() {
-  std::string counts = format("%" PRIu64 " L1As, %" PRIu64 " engine frames, %" PRIu64
-                              " readout model frames",
-                              tally_.l1as, tally_.engine_frames, tally_.model_frames);
-  check(tally_.l1as > 0 && tally_.engine_frames == tally_.l1as &&
-            tally_.model_frames == tally_.l1as,
-        "one engine frame per L1A", counts);
+  const tb::Tally& readout = readout_checker_.tally();
+  std::string counts = format("%" PRIu64 " L1As, %" PRIu64 " readout frames on the link, %" PRIu64
+                              " engine model frames, %" PRIu64 " engine frames",
+                              tally_.l1as, readout.frames, tally_.model_frames,
+                              tally_.engine_frames);
+  check(tally_.l1as > 0 && readout.frames == tally_.l1as &&
+            tally_.model_frames == tally_.l1as && tally_.engine_frames == tally_.l1as,
+        "one readout frame and one engine frame per L1A", counts);
+
+  std::string excused;
+  for (const auto& [cause, count] : readout.excused)
+    excused += format(", %" PRIu64 " %s", count, cause.c_str());
+  check(readout.frames > 0 && tally_.readout_errors == 0,
+        "readout frames on the link against the readout chip's model",
+        format("%" PRIu64 " findings", tally_.readout_errors));
 
   std::string detail = format("%" PRIu64 " differ, %zu expected and not seen", tally_.mismatches,
                               expected_.size());
   if (!output_.empty()) detail += format(", %zu words of an unfinished frame", output_.size());
   check(tally_.frames > 0 && tally_.mismatches == 0 && expected_.empty() && output_.empty(),
-        "engine frames equal the chained models word for word", detail);
+        "engine frames against the engine's model fed with the link words", detail);
 
-  log_ += format("  %s: compared %" PRIu64 " frames, %" PRIu64 " records (%" PRIu64
+  log_ += format("  %s: link %" PRIu64 " words, %" PRIu64 " window hits, %" PRIu64
+                 " in frames%s\n",
+                 setup_.name.c_str(), tally_.link_words, readout.expected_hits, readout.found_hits,
+                 excused.empty() ? "" : (", missing" + excused.substr(1)).c_str());
+  log_ += format("  %s: compared %" PRIu64 " engine frames, %" PRIu64 " records (%" PRIu64
                  " with claimed neighbours), %" PRIu64 " hits; %" PRIu64
                  " frames with the fallback flag\n",
                  setup_.name.c_str(), tally_.frames, tally_.records, tally_.claimed, tally_.hits,
                  tally_.fallback_frames);
-  log_ += format("  %s: link %" PRIu64 " readout frames, %" PRIu64
-                 " differ from the readout chip's model\n",
-                 setup_.name.c_str(), tally_.readout_frames, tally_.readout_differences);
 }
 
 }  // namespace chain

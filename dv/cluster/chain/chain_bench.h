@@ -11,6 +11,7 @@
 #include <vector>
 
 #include "agents.h"
+#include "checker.h"
 #include "fv_cluster_model.h"
 #include "fv_model.h"
 #include "link_parser.h"
@@ -33,20 +34,17 @@ struct RunSetup {
 
 struct Tally {
   uint64_t l1as = 0;
-  uint64_t model_frames = 0;   // readout frames from the readout chip's model
-  uint64_t engine_frames = 0;  // output frames of the engine
-  uint64_t frames = 0;         // compared and equal
+  uint64_t model_frames = 0;    // frames of the engine's model
+  uint64_t engine_frames = 0;   // output frames of the engine
+  uint64_t frames = 0;          // compared and equal
   uint64_t records = 0;
   uint64_t hits = 0;
   uint64_t mismatches = 0;
-  uint64_t claimed = 0;        // records with a claimed neighbour
+  uint64_t claimed = 0;         // records with a claimed neighbour
   uint64_t fallback_frames = 0;
-  uint64_t readout_frames = 0;        // seen on the link
-  uint64_t readout_differences = 0;   // link frames that differ from the readout chip's model
+  uint64_t link_words = 0;      // valid words taken by the engine
+  uint64_t readout_errors = 0;  // findings of the readout chip's checker
 };
-
-// Link words of one readout frame as the Fairview-ROC interface specification (Link) gives them
-std::vector<uint16_t> encode_frame(const fv::Frame& frame);
 
 class ChainBench {
  public:
@@ -87,13 +85,12 @@ class ChainBench {
   bool engine_read(uint16_t address, int count, std::vector<uint16_t>& values);
 
   // FRAMES
-  void take_model_frames();
-  void feed_cluster_model(const fv::ExpectedFrame& expected);
-  std::string loss_causes(const tb::LinkFrame& link, const fv::ExpectedFrame& expected) const;
+  uint64_t strobe_cycle(int64_t crossing) const;
+  void readout_error(const std::string& text);
+  void take_link_word(uint16_t word);
   void take_output(uint16_t word);
   void compare(const std::vector<uint16_t>& seen);
   void report_mismatch(const fvc::Frame& want, const std::vector<uint16_t>& seen);
-  void readout_frame(const tb::LinkFrame& link);
 
   RunSetup setup_;
   std::unique_ptr<VerilatedContext> context_;
@@ -105,6 +102,7 @@ class ChainBench {
   tb::FrontEnd front_end_;
   tb::CommandDriver commands_;
   tb::LinkParser parser_;
+  tb::Checker readout_checker_;
   fvc::ClusterModel cluster_;
   RegisterMaster i2c_;
 
@@ -117,10 +115,10 @@ class ChainBench {
   bool functional_ = false;
   bool aborted_ = false;
 
-  std::deque<fvc::Frame> expected_;                      // cluster model frames not yet seen
-  std::map<int, std::vector<uint16_t>> readout_words_;   // encoded readout frames by L1ID
-  std::map<int, fv::ExpectedFrame> readout_expected_;
-  std::vector<uint16_t> output_;                          // engine frame being received
+  std::vector<uint64_t> strobe_cycles_;  // by crossing since the readout chip's reset
+  std::deque<fvc::Frame> expected_;      // engine model frames not yet seen
+  std::map<int, std::vector<uint16_t>> link_words_;  // readout frames on the link by L1ID
+  std::vector<uint16_t> output_;         // engine frame being received
   bool output_trailer_ = false;
 
   Tally tally_;

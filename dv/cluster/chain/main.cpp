@@ -1,7 +1,9 @@
+#include <algorithm>
+#include <atomic>
 #include <chrono>
 #include <cstdio>
 #include <cstdlib>
-#include <cstring>
+#include <map>
 #include <string>
 #include <thread>
 #include <vector>
@@ -60,50 +62,102 @@ Outcome run(const chain::RunSetup& setup) {
   return outcome;
 }
 
-void usage() { std::printf("usage: Vfv_chain_top [--seed N] [run ...]\n"); }
+void usage() {
+  std::printf("usage: Vfv_chain_top [--seed N | --seeds LIST] [-j THREADS] [run ...]\n"
+              "LIST holds seeds and ranges, for example 1,2,3 or 1-8.\n");
+}
+
+bool parse_seeds(const std::string& text, std::vector<uint64_t>& seeds) {
+  size_t start = 0;
+  while (start <= text.size()) {
+    size_t end = text.find(',', start);
+    if (end == std::string::npos) end = text.size();
+    std::string item = text.substr(start, end - start);
+    char* rest = nullptr;
+    uint64_t first = std::strtoull(item.c_str(), &rest, 10);
+    uint64_t last = first;
+    if (rest == item.c_str()) return false;
+    if (*rest == '-') {
+      const char* from = rest + 1;
+      last = std::strtoull(from, &rest, 10);
+      if (rest == from || last < first) return false;
+    }
+    if (*rest != '\0') return false;
+    for (uint64_t seed = first; seed <= last; ++seed) seeds.push_back(seed);
+    start = end + 1;
+  }
+  return !seeds.empty();
+}
 
 }  // namespace
 
 int main(int argc, char** argv) {
   Verilated::commandArgs(1, argv);
-  uint64_t seed = 1;
+  std::vector<uint64_t> seeds;
+  int threads_wanted = 2;
   std::vector<std::string> wanted;
   for (int index = 1; index < argc; ++index) {
-    if (!std::strcmp(argv[index], "--seed") && index + 1 < argc) {
-      seed = std::strtoull(argv[++index], nullptr, 0);
-    } else if (argv[index][0] == '-') {
+    std::string argument = argv[index];
+    bool has_value = index + 1 < argc;
+    if (argument == "--seed" && has_value) {
+      seeds.push_back(std::strtoull(argv[++index], nullptr, 0));
+    } else if (argument == "--seeds" && has_value) {
+      if (!parse_seeds(argv[++index], seeds)) {
+        usage();
+        return 2;
+      }
+    } else if (argument == "-j" && has_value) {
+      threads_wanted = std::max(1, std::atoi(argv[++index]));
+    } else if (argument[0] == '-') {
       usage();
       return 2;
     } else {
-      wanted.push_back(argv[index]);
+      wanted.push_back(argument);
+    }
+  }
+  if (seeds.empty()) seeds.push_back(1);
+
+  std::vector<chain::RunSetup> selected;
+  std::vector<uint64_t> selected_seeds;
+  for (uint64_t seed : seeds) {
+    for (const chain::RunSetup& setup : runs(seed)) {
+      bool chosen = wanted.empty();
+      for (const std::string& name : wanted) chosen |= name == setup.name;
+      if (!chosen) continue;
+      selected.push_back(setup);
+      selected_seeds.push_back(seed);
     }
   }
 
-  // The runs are independent, so each has its own thread and its log is printed when it ends.
-  std::vector<chain::RunSetup> selected;
-  for (const chain::RunSetup& setup : runs(seed)) {
-    bool chosen = wanted.empty();
-    for (const std::string& name : wanted) chosen |= name == setup.name;
-    if (chosen) selected.push_back(setup);
-  }
+  // The runs are independent, so they share a few threads, and the logs are printed in order.
   std::vector<Outcome> outcomes(selected.size());
+  std::atomic<size_t> next{0};
   std::vector<std::thread> threads;
-  for (size_t index = 0; index < selected.size(); ++index)
-    threads.emplace_back([&, index] { outcomes[index] = run(selected[index]); });
+  int count = std::min<int>(threads_wanted, static_cast<int>(selected.size()));
+  for (int thread = 0; thread < count; ++thread)
+    threads.emplace_back([&] {
+      for (size_t index = next++; index < selected.size(); index = next++)
+        outcomes[index] = run(selected[index]);
+    });
+  for (std::thread& thread : threads) thread.join();
 
   int passed = 0, failed = 0;
+  std::map<uint64_t, std::pair<int, int>> by_seed;
   for (size_t index = 0; index < selected.size(); ++index) {
-    threads[index].join();
     std::printf("%s", outcomes[index].log.c_str());
-    std::fflush(stdout);
     passed += outcomes[index].passed;
     failed += outcomes[index].failed;
+    by_seed[selected_seeds[index]].first += outcomes[index].passed;
+    by_seed[selected_seeds[index]].second += outcomes[index].failed;
   }
 
   if (passed + failed == 0) {
     std::printf("no run selected\n");
     failed = 1;
   }
+  for (const auto& [seed, counts] : by_seed)
+    std::printf("seed %llu: %d passed, %d failed\n", static_cast<unsigned long long>(seed),
+                counts.first, counts.second);
   std::printf("%d passed, %d failed\n", passed, failed);
   return failed ? 1 : 0;
 }
