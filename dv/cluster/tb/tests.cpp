@@ -479,6 +479,7 @@ const std::vector<TestCase>& test_cases() {
     add_corner_tests(list);
     add_upset_tests(list);
     add_review_tests(list);
+    add_state_tests(list);
     return list;
   }();
   return tests;

@@ -21,6 +21,7 @@ const std::vector<TestCase>& test_cases();
 void add_corner_tests(std::vector<TestCase>& tests);
 void add_upset_tests(std::vector<TestCase>& tests);
 void add_review_tests(std::vector<TestCase>& tests);
+void add_state_tests(std::vector<TestCase>& tests);
 
 // SHARED STEPS
 void begin(Bench& bench, int spacing = 1);  // reset, sync burst, link at one word per spacing
