@@ -455,3 +455,75 @@ tests (one of them a known failure). The saturation of the count spreader's back
 only by its own testbench (``tb_count_spreader``). Verilator 5.052 places the counter of an arm
 after its statements, so an arm whose only statement is ``return`` reads 0 whether it runs or not.
 Functions with several arms therefore assign a result in each arm and return it once.
+
+Cluster engine
+--------------
+
+The cluster engine's top-level suite (``dv/cluster/tb``) checks every output frame against the
+engine's transaction-level model, and after the traffic has drained it checks ``STATUS`` and the
+sixteen counters against the model as well. Where the model cannot know a figure (a flipped word,
+an event lost to a full store), the test states the figure from the specification. The table
+names the test that drives each state of the design note's CAM banks and each race of the
+specification and checks its outcome.
+
+Most of these tests hold ``i_ready`` low behind an event of 120 isolated hits, whose records fill
+the record FIFO, so that later events wait in the store and the banks. ``bank_states`` also
+compares the CAM entries before and after each waiting event, through the test access, to show
+that the bank rules were reached. Two of five events take a bank when no waiting bank holds 16
+hits or fewer, and every event takes one, the later ones by eviction, when the waiting banks
+are small. ``scrub_commit_race``
+first times the scrubber's visits of a pixel through the coefficient table's test access and then
+aims three commits between the scrubber's read and its write-back.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 62 38
+
+   * - State or race
+     - Test
+   * - A bank clustering while later events wait in the others, events without a bank loaded
+       from the store by the look-ahead loader, and eviction of the waiting bank with the fewest
+       hits by a newer event
+     - ``bank_states``
+   * - An event of more than 128 hits sent as single-hit records with the overfull flag, in both
+       modes and behind waiting events
+     - ``overfull``, ``bank_states``
+   * - Single-hit mode, and ``MODE`` and ``TIME_CUT`` changed between frames
+     - ``random_singles``, ``throughput_singles_128``, ``mode_changes``
+   * - ``MODE`` and ``TIME_CUT`` changed while earlier events wait, each keeping the settings of
+       its header
+     - ``settings_while_waiting``
+   * - A frame cut by a link reset after every number of its words and resent, with the engine
+       idle
+     - ``link_reset_positions``, ``cut_after_trailer0``
+   * - Cuts at twelve positions, each with its resend, while earlier events wait in the store
+       and the banks
+     - ``cut_while_waiting``
+   * - A full store under a stopped output, with truncated events and dropped runs sent as
+       header-only frames with the dropped flag
+     - ``full_store``, ``long_backpressure``
+   * - Run overflow from an L1ID gap, also in the count after an EC0, with counter 13 and the
+       dropped flag on the next stored event
+     - ``dropped_run_overflow``
+   * - A run of 4,095 consecutive L1IDs through the wrap, after which every event is lost while
+       the run waits
+     - ``dropped_run_limit``
+   * - CRC and hit-count mismatch, a header and a sync word inside a frame, hit and trailer words
+       outside a frame, unknown words, and idle or unknown words at an item start
+     - ``input_errors``, ``flipped_hit_header``, ``registers``
+   * - Words while the receiver is disarmed, a header of L1ID 0 inside a frame (also after L1ID
+       4,095), an unknown word at the first item start, and idle and sync words after a fill word
+     - ``receiver_kinds``
+   * - A single-bit coefficient error written back by the scrubber
+     - ``coefficient_scrub``
+   * - A commit between the scrubber's read and its write-back cancels the write-back
+     - ``scrub_commit_race``
+   * - A CAM parity error
+     - ``cam_parity``
+   * - A claim-count error from a CAM entry moved onto a neighbour's pixel by an even number of
+       flips, with status bit 15 and counter 15
+     - ``claim_count_flip``
+   * - ``i_ready`` low at random and in long stretches
+     - ``random_plain``, ``random_singles_plain``, ``long_backpressure``
+   * - The record FIFO full with ``i_ready`` at random and in a long stop
+     - ``fifo_full_ready``
