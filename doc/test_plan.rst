@@ -466,14 +466,15 @@ an event lost to a full store), the test states the figure from the specificatio
 names the test that drives each state of the design note's CAM banks and each race of the
 specification and checks its outcome.
 
-Most of these tests hold ``i_ready`` low behind an event of 120 isolated hits, whose records fill
-the record FIFO, so that later events wait in the store and the banks. ``bank_states`` also
-compares the CAM entries before and after each waiting event, through the test access, to show
-that the bank rules were reached. Two of five events take a bank when no waiting bank holds 16
-hits or fewer, and every event takes one, the later ones by eviction, when the waiting banks
-are small. ``scrub_commit_race``
-first times the scrubber's visits of a pixel through the coefficient table's test access and then
-aims three commits between the scrubber's read and its write-back.
+The tests that need waiting events hold ``i_ready`` low behind an event of 120 isolated hits,
+whose records fill the record FIFO, so that later events wait in the store and the banks.
+``bank_states`` also compares the CAM entries before and after each waiting event, through the
+test access, to show that the bank rules were reached. Two of five events take a bank when no
+waiting bank holds 16 hits or fewer, and every event takes one, the later ones by eviction, when
+the waiting banks are small. ``scrub_commit_race`` first times the scrubber's visits of a pixel
+through the coefficient table's test access. It then aims commits before the scrubber's read,
+between the read and the write-back, and after the write-back, and it fails unless at least one
+commit lands between read and write-back.
 
 .. list-table::
    :header-rows: 1
