@@ -6,6 +6,7 @@ CHAIN_JOBS ?= 4
 CHAIN_SEEDS ?= 1,2,3
 CHAIN_THREADS ?= 2
 CHAIN_TIMEOUT ?= 600
+CHAIN_OBJCACHE := $(shell command -v ccache 2> /dev/null)
 
 CHAIN_BINARY := $(CHAIN_BUILD)/Vfv_chain_top
 CHAIN_RESULT := $(CHAIN_RESULT_DIR)/suite.result
@@ -27,7 +28,7 @@ CHAIN_VFLAGS := --cc --exe --build --assert --no-timing \
 	--Mdir $(CHAIN_BUILD) -o Vfv_chain_top --build-jobs $(CHAIN_JOBS) \
 	-CFLAGS "-O1 -std=c++17 -I$(CURDIR)/dv/cluster/chain -I$(CURDIR)/dv/tb \
 	-I$(CURDIR)/dv/model -I$(CURDIR)/dv/cluster/model -I$(CURDIR)/sw" \
-	-MAKEFLAGS "OPT_FAST=-O2 OPT_SLOW=-O1 OPT_GLOBAL=-O1"
+	-MAKEFLAGS "OPT_FAST=-O2 OPT_SLOW=-O1 OPT_GLOBAL=-O1 OBJCACHE=$(CHAIN_OBJCACHE)"
 
 # TARGETS
 # Run from the repository root, alone (make -f dv/cluster/chain/chain.mk chain-test) or from the
