@@ -11,16 +11,30 @@
 
 #include "vpi_user.h"
 
-namespace tb {
+namespace common {
 
-enum class UpsetKind { kRegister, kSram, kCommand, kFlopRam };
-constexpr int kUpsetKinds = 4;
+enum class UpsetKind { kRegister, kSram, kFlopRam, kCam, kBoundary, kResetChain, kCommand, kInput };
+constexpr int kUpsetKinds = 8;
 const char* upset_kind_name(UpsetKind kind);
 
-// Bit flips through the public arrays of the design, found with VPI below fv_roc_top: the three
-// copies (copy_r) of every triplicated register, the per-unit run flags (run_r), the reset
-// synchronizer chains (chain_r) and the memory array of every SRAM model and flop RAM. Command
-// words are flipped in the harness's own stimulus.
+// Where a top keeps its test-access arrays. A register array holds the copies of one
+// triplicated register, which must agree again one cycle after a flip. The stimulus kind is a
+// word that the harness flips on its way into the design.
+struct UpsetTargets {
+  struct Rule {
+    UpsetKind kind;
+    std::string array;   // name of the test-access array
+    std::string module;  // part of the holding module's name, empty for any
+  };
+
+  std::string scope;        // the top's scope as VPI names it
+  std::vector<Rule> rules;  // the first matching rule gives the kind
+  UpsetKind stimulus = UpsetKind::kCommand;
+  int stimulus_bits = 8;
+  bool sorted = false;  // arrays by full name, otherwise in the simulator's order
+};
+
+// Bit flips through the test-access arrays below the top, found with VPI.
 class UpsetInjector {
  public:
   struct Array {
@@ -29,7 +43,7 @@ class UpsetInjector {
     std::string module;  // definition name of the instance that holds it
     int first = 0;       // lowest index
     int words = 0;
-    int width = 0;       // bits per word
+    int width = 0;  // bits per word
   };
 
   struct Figures {
@@ -41,14 +55,15 @@ class UpsetInjector {
   };
 
   using ErrorSink = std::function<void(const std::string&)>;
-  using CommandFlip = std::function<void(int bit)>;
+  using StimulusFlip = std::function<void(int bit)>;
 
-  UpsetInjector(uint64_t seed, ErrorSink error, CommandFlip flip_command);
+  UpsetInjector(UpsetTargets targets, uint64_t seed, ErrorSink error, StimulusFlip flip_stimulus);
 
   void find_targets();
+  const std::vector<Array>& arrays(UpsetKind kind) const;
+  size_t count(UpsetKind kind) const;  // arrays, or 1 for the stimulus
   void keep_only(UpsetKind kind, const std::vector<std::string>& name_parts);
   void list(FILE* out) const;
-  size_t count(UpsetKind kind) const;
 
   // one flip per interval, each at a random cycle of its interval, kinds taken in turn
   void start(const std::vector<UpsetKind>& kinds, uint64_t interval_cycles);
@@ -59,45 +74,49 @@ class UpsetInjector {
   bool verbose = false;  // one line per flip
 
   // DIRECTED FLIPS
-  std::vector<const Array*> matching(UpsetKind kind, const std::vector<std::string>& name_parts);
-  const std::vector<Array>& reset_chains() const { return reset_chains_; }
+  std::vector<const Array*> matching(UpsetKind kind,
+                                     const std::vector<std::string>& name_parts) const;
   std::vector<uint64_t> snapshot(const Array& array) const;  // words up to 64 bits
-  uint64_t word(const Array& array, int index) const;
+  uint64_t word(const Array& array, int index) const;        // low 64 bits
   void flip(const Array& array, int index, int bit);
   bool copies_agree(const Array& array) const;
+  int disagreeing_registers() const;  // registers whose copies differ now
 
   // One flip in each listed register in every third cycle until stopped, taking the copies and
   // bits in turn. Each flip is read back one cycle later like a random one.
   void start_storm(const std::vector<const Array*>& registers);
   void stop_storm() { storm_.clear(); }
   uint64_t storm_updates(const Array& array) const {
-    auto it = storm_updates_.find(&array);
-    return it == storm_updates_.end() ? 0 : it->second;
+    auto found = storm_updates_.find(&array);
+    return found == storm_updates_.end() ? 0 : found->second;
   }
 
  private:
+  const UpsetTargets::Rule* rule(const std::string& array, const std::string& module) const;
   void inject(UpsetKind kind);
   void check_copies(const Array& array, int flipped_copy);
   void storm_cycle();
-  std::vector<Array>* arrays(UpsetKind kind);
   std::vector<s_vpi_vecval> read(const Array& array, int index) const;
-  void write(const Array& array, int index, std::vector<s_vpi_vecval> value);
 
+  UpsetTargets targets_;
   std::mt19937_64 random_;
   ErrorSink error_;
-  CommandFlip flip_command_;
-  std::vector<Array> registers_, srams_, flop_rams_, reset_chains_;
-  std::vector<const Array*> storm_;
+  StimulusFlip flip_stimulus_;
+  std::array<std::vector<Array>, kUpsetKinds> arrays_;
+
+  // STORM
   struct StormCheck {
     const Array* array;
-    int copy;  // flipped
+    int copy;                         // flipped
     std::vector<s_vpi_vecval> value;  // of another copy before the flip
   };
+  std::vector<const Array*> storm_;
   std::vector<StormCheck> storm_checks_;
   std::map<const Array*, uint64_t> storm_updates_;
   uint64_t storm_step_ = 0;
   uint64_t storm_cycle_ = 0;
 
+  // RANDOM FLIPS
   std::vector<UpsetKind> kinds_;
   size_t next_kind_ = 0;
   uint64_t interval_ = 0;
@@ -106,8 +125,7 @@ class UpsetInjector {
   uint64_t due_ = 0;
   const Array* checked_ = nullptr;
   int flipped_copy_ = 0;
-  bool check_due_ = false;
   Figures figures_;
 };
 
-}  // namespace tb
+}  // namespace common
