@@ -9,12 +9,13 @@ GATE_SMOKE_RESULT := $(GATE_SMOKE_DIR)/smoke.result
 GATE_VFLAGS := --cc --exe --build --no-timing --vpi --top-module fv_roc_top \
   -DFUNCTIONAL --timescale 1ns/10ps --x-assign unique --x-initial unique --threads 1 \
   -o Vfv_roc_top --build-jobs $(TOP_JOBS) \
-  -CFLAGS "$(TOP_MODEL_OPT) -std=c++17 -I$(CURDIR)/dv/model -I$(CURDIR)/dv/tb" \
+  -CFLAGS "$(TOP_MODEL_OPT) -std=c++17 -I$(CURDIR)/dv/model -I$(CURDIR)/dv/tb \
+  -I$(CURDIR)/dv/common" \
   -MAKEFLAGS "OPT_FAST=-O2 OPT_SLOW=-O1 OPT_GLOBAL=-O1 OBJCACHE=$(TOP_OBJCACHE)"
 
 # BUILD AND RUN
-$(GATE_SMOKE_BINARY): $(GATE_NETLIST) $(TOP_CPP) $(wildcard dv/tb/*.h dv/model/*.h) \
-    dv/gate/smoke.mk tools/gate.mk
+$(GATE_SMOKE_BINARY): $(GATE_NETLIST) $(TOP_CPP) \
+    $(wildcard dv/tb/*.h dv/common/*.h dv/model/*.h) dv/gate/smoke.mk tools/gate.mk
 	@mkdir -p $(@D)
 	@rm -f $@
 	@started=$$(date +%s); \

@@ -5,8 +5,6 @@
 #include <deque>
 #include <map>
 #include <random>
-#include <string>
-#include <vector>
 
 #include "fv_model.h"
 
@@ -104,87 +102,6 @@ class CommandDriver {
   double dual_error_ = 0.0;
   uint64_t l1as_ = 0;
   uint64_t flipped_ = 0;
-};
-
-// I2C MASTER
-
-// Bit-banged master on an open-drain bus. The bus line is the wired AND of the master's SDA and
-// the target's pull-down (o_sda_oe); SCL is driven by the master alone.
-class I2cMaster {
- public:
-  struct Transfer {
-    bool read = false;
-    uint16_t address = 0;
-    std::vector<uint16_t> data;  // written values, or read values once done
-    int count = 0;               // registers to read
-    int device = 0;              // 7-bit device address
-    bool expect_nack = false;    // the device address must not be acknowledged
-    int start_delay = -1;  // cycles of free bus before START, -1 for the usual bus-free time
-    bool done = false;
-    bool failed = false;
-    std::string error;
-  };
-
-  struct RegisterWrite {
-    uint16_t address, value;
-    uint64_t effect_cycle;  // the cycle in which the chip takes the write
-  };
-
-  void set_period(int cycles);
-  void set_device(int low_bits) { device_ = 0x70 | (low_bits & 0x7); }
-  int device() const { return device_; }
-
-  // queue a transfer; returns its number for result()
-  int write(uint16_t address, const std::vector<uint16_t>& values, int start_delay = -1);
-  int read(uint16_t address, int count, int start_delay = -1);
-  int probe(int device);  // address-only write that must not be acknowledged
-
-  bool busy() const { return current_ >= 0 || !queue_.empty(); }
-  const Transfer& result(int number) const { return transfers_.at(number); }
-
-  // lines for the given cycle, then the bus level of that cycle
-  void drive(uint8_t& scl, uint8_t& sda, uint64_t cycle);
-  void advance(bool bus_sda);
-
-  // register writes whose low data byte has ended since the last call
-  std::vector<RegisterWrite> take_writes();
-
-  void abort();  // chip reset: the bus goes free
-
- private:
-  enum class Sample { kNone, kAck, kData };
-  struct Step {
-    uint8_t scl, sda;
-    int cycles;
-    Sample sample = Sample::kNone;
-    int byte = -1;  // byte number of the transfer
-    int bit = 0;
-    int ended_byte = -1;  // first SCL-low step after the last bit of this byte
-  };
-
-  void begin(int number);
-  void add(uint8_t scl, uint8_t sda, int quarters, Sample sample = Sample::kNone, int byte = -1,
-           int bit = 0);
-  void add_start(int delay);
-  void add_repeated_start();
-  void add_stop();
-  void add_byte(int byte_number, uint8_t value);
-  void add_read_byte(int byte_number, bool master_acks);
-  void byte_ended(int byte_number, uint64_t cycle);
-  void stop_now();
-  void complete();
-
-  int quarter_ = 10;
-  int device_ = 0x70;
-  std::vector<Transfer> transfers_;
-  std::deque<int> queue_;
-  int current_ = -1;
-  std::vector<Step> steps_;
-  size_t step_ = 0;
-  int step_cycle_ = 0;
-  std::vector<uint8_t> read_bytes_;
-  uint8_t level_ = 1;  // SDA level while the steps are laid out
-  std::vector<RegisterWrite> writes_;
 };
 
 }  // namespace tb

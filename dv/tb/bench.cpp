@@ -3,6 +3,7 @@
 #include <cinttypes>
 #include <cstdio>
 
+#include "../../sw/fv_roc_regs.h"
 #include "Vfv_roc_top.h"
 #include "verilated.h"
 
@@ -24,6 +25,22 @@ void set_field(Words& words, int lsb, int width, uint32_t value) {
     else
       words[position / 32] &= ~mask;
   }
+}
+
+// The model is constructed with the instance name top.
+common::UpsetTargets upset_targets() {
+  common::UpsetTargets targets;
+  targets.scope = "top.fv_roc_top";
+  targets.rules = {
+      {UpsetKind::kRegister, "copy_r", ""},
+      {UpsetKind::kRegister, "run_r", ""},
+      {UpsetKind::kResetChain, "chain_r", ""},
+      {UpsetKind::kFlopRam, "memory", "fv_ram_flop"},
+      {UpsetKind::kSram, "memory", ""},
+  };
+  targets.stimulus = UpsetKind::kCommand;
+  targets.stimulus_bits = 8;
+  return targets;
 }
 
 int slot_spacing(int rate) { return rate == 0 ? 4 : rate == 1 ? 2 : 1; }
@@ -58,11 +75,12 @@ Bench::Bench(const std::string& name, uint64_t seed, uint64_t max_cycles)
     : random(seed * 13 + 5),
       front_end(seed * 3 + 1),
       commands(seed * 5 + 2),
+      i2c(FV_ROC_I2C_ADDRESS(seed % 8)),
       checker(
           model, [this](const std::string& text) { error(text); },
           [this](int64_t crossing) { return strobe_cycle(crossing); }),
       upsets(
-          seed * 11 + 4, [this](const std::string& text) { error(text); },
+          upset_targets(), seed * 11 + 4, [this](const std::string& text) { error(text); },
           [this](int bit) { commands.flip_next(bit); }),
       name_(name),
       max_cycles_(max_cycles),
@@ -78,7 +96,6 @@ Bench::Bench(const std::string& name, uint64_t seed, uint64_t max_cycles)
 
   int address_bits = static_cast<int>(seed % 8);
   top_->i_i2c_address = address_bits;
-  i2c.set_device(address_bits);
   i2c.set_period(scl_period);
 
   parser.on_frame = [this](const LinkFrame& frame) { checker.frame(frame, crossing()); };

@@ -12,13 +12,19 @@
 #include "agents.h"
 #include "checker.h"
 #include "fv_model.h"
+#include "i2c_master.h"
 #include "link_parser.h"
-#include "upsets.h"
+#include "upset_injector.h"
 
 class VerilatedContext;
 class Vfv_roc_top;
 
 namespace tb {
+
+using common::I2cMaster;
+using common::UpsetInjector;
+using common::UpsetKind;
+using common::upset_kind_name;
 
 // thrown to end a test at once (assertion in the design, watchdog, hang)
 class TestAbort : public std::runtime_error {

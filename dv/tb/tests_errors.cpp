@@ -422,7 +422,7 @@ void reset_chain_upset(Bench& bench) {
   bench.checker.allow_dropped = false;
   FrameLog log(bench);
 
-  const std::vector<Array>& chains = bench.upsets.reset_chains();
+  const std::vector<Array>& chains = bench.upsets.arrays(UpsetKind::kResetChain);
   std::vector<const Array*> all = bench.upsets.matching(UpsetKind::kRegister, {"."});
   if (chains.size() != 1 || chains[0].words != 3) {
     bench.error("expected one reset synchronizer with three chains, seen " +

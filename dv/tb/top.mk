@@ -8,8 +8,9 @@ TOP_OBJCACHE := $(shell command -v ccache 2> /dev/null)
 
 TOP_BINARY := $(TOP_BUILD)/Vfv_roc_top
 TOP_RESULT := $(TOP_BUILD)/suite.result
-TOP_CPP := $(wildcard dv/tb/*.cpp) dv/model/fv_model.cpp
-TOP_DEPENDS := $(TOP_CPP) $(wildcard dv/tb/*.h dv/model/*.h) $(TOP_FILELIST) \
+TOP_CPP := $(wildcard dv/tb/*.cpp) dv/common/i2c_master.cpp dv/common/upset_injector.cpp \
+	dv/model/fv_model.cpp
+TOP_DEPENDS := $(TOP_CPP) $(wildcard dv/tb/*.h dv/common/*.h dv/model/*.h) $(TOP_FILELIST) \
 	$(wildcard rtl/*.f rtl/*.sv rtl/*/*.sv)
 
 # Verilator puts -CFLAGS after OPT_FAST for its own files and before it for the harness files,
@@ -21,7 +22,8 @@ TOP_VFLAGS := --cc --exe --build --assert --no-timing --vpi \
 	--top-module fv_roc_top -f $(TOP_FILELIST) \
 	--x-assign unique --x-initial unique --threads 1 \
 	--Mdir $(TOP_BUILD) -o Vfv_roc_top --build-jobs $(TOP_JOBS) \
-	-CFLAGS "$(TOP_MODEL_OPT) -std=c++17 -I$(CURDIR)/dv/model -I$(CURDIR)/dv/tb" \
+	-CFLAGS "$(TOP_MODEL_OPT) -std=c++17 -I$(CURDIR)/dv/model -I$(CURDIR)/dv/tb \
+	-I$(CURDIR)/dv/common" \
 	-MAKEFLAGS "OPT_FAST=-O2 OPT_SLOW=-O1 OPT_GLOBAL=-O1 OBJCACHE=$(TOP_OBJCACHE)"
 
 # TARGETS
