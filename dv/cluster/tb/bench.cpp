@@ -4,6 +4,7 @@
 #include <cinttypes>
 #include <cstdio>
 
+#include "../../../sw/fv_cluster_regs.h"
 #include "Vfv_cluster_top.h"
 #include "verilated.h"
 
@@ -21,6 +22,22 @@ constexpr uint16_t kStatusMask = 0x003F;
 constexpr uint64_t kWriteGuard = 8;    // twice the four cycles in which either value is free
 constexpr uint64_t kCommitGuard = 32;  // a hit is corrected within 16 cycles of a commit
 
+// The model is constructed with the instance name top.
+common::UpsetTargets upset_targets() {
+  common::UpsetTargets targets;
+  targets.scope = "top.fv_cluster_top";
+  targets.rules = {
+      {UpsetKind::kRegister, "copy_r", ""},
+      {UpsetKind::kSram, "memory", "fv_sram_model"},
+      {UpsetKind::kCam, "cam_entry_r", ""},
+      {UpsetKind::kBoundary, "boundary_slot_r", ""},
+  };
+  targets.stimulus = UpsetKind::kInput;
+  targets.stimulus_bits = 16;
+  targets.sorted = true;
+  return targets;
+}
+
 uint64_t write_guard(uint16_t address) {
   return address == reg::kCoefC2 ? kCommitGuard : kWriteGuard;
 }
@@ -31,9 +48,10 @@ Bench::Bench(const std::string& name, uint64_t seed, uint64_t max_cycles)
     : random(seed * 13 + 5),
       link(seed * 3 + 1),
       hits(seed * 5 + 2),
+      i2c(FV_CLUSTER_I2C_ADDRESS(seed % 8)),
       checker([this](const std::string& text) { error(text); }),
       upsets(
-          seed * 11 + 4, [this](const std::string& text) { error(text); },
+          upset_targets(), seed * 11 + 4, [this](const std::string& text) { error(text); },
           [this](int bit) { link.flip_next(bit); }),
       name_(name),
       max_cycles_(max_cycles),
@@ -49,7 +67,6 @@ Bench::Bench(const std::string& name, uint64_t seed, uint64_t max_cycles)
 
   int address_bits = static_cast<int>(seed % 8);
   top_->i_i2c_address = address_bits;
-  i2c.set_device(address_bits);
   i2c.set_period(kCyclesPerMicrosecond);
 
   parser.on_frame = [this](const OutputFrame& frame) { checker.frame(frame); };
@@ -180,7 +197,7 @@ void Bench::step() {
   if (sample_store_level && functional && level_transfer_ < 0 && !i2c.busy())
     level_transfer_ = i2c.read(reg::kStoreLevel, 1);
   uint8_t scl = 1, sda = 1;
-  i2c.drive(&scl, &sda, cycle_ + 1);
+  i2c.drive(scl, sda, cycle_ + 1);
   bool bus = sda && !top_->o_sda_oe;
   top_->i_scl = scl;
   top_->i_sda = bus;
@@ -422,14 +439,17 @@ void Bench::print_summary() const {
               link.frames_sent(), link.words_sent(), link.fill_words(), link.link_resets(),
               link.flipped_words());
   checker.print(stdout);
+  const UpsetInjector::Figures& figures = upsets.figures();
+  auto injected = [&figures](UpsetKind kind) { return figures.injected[static_cast<int>(kind)]; };
   uint64_t flips = 0;
-  for (uint64_t count : upsets.injected) flips += count;
+  for (uint64_t count : figures.injected) flips += count;
   if (flips)
     std::printf("  upsets: %" PRIu64 " register copies, %" PRIu64 " SRAM words, %" PRIu64
                 " CAM entries, %" PRIu64 " event list entries, %" PRIu64
                 " input words; %" PRIu64 " copy checks\n",
-                upsets.injected[0], upsets.injected[1], upsets.injected[2], upsets.injected[3],
-                upsets.injected[4], upsets.copies_checked);
+                injected(UpsetKind::kRegister), injected(UpsetKind::kSram),
+                injected(UpsetKind::kCam), injected(UpsetKind::kBoundary),
+                injected(UpsetKind::kInput), figures.copies_checked);
   if (assertion_reports_)
     std::printf("  design assertions reported and passed over: %" PRIu64 "\n", assertion_reports_);
 }

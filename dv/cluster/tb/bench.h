@@ -11,14 +11,19 @@
 
 #include "checker.h"
 #include "fv_cluster_model.h"
-#include "i2c.h"
+#include "i2c_master.h"
 #include "link.h"
-#include "upsets.h"
+#include "upset_injector.h"
 
 class VerilatedContext;
 class Vfv_cluster_top;
 
 namespace ctb {
+
+using common::I2cMaster;
+using common::UpsetInjector;
+using common::UpsetKind;
+using common::upset_kind_name;
 
 // SIZES OF THE TEST-ACCESS ARRAYS
 constexpr int kCamBanks = 3;

@@ -10,8 +10,9 @@ CLUSTER_OBJCACHE := $(shell command -v ccache 2> /dev/null)
 
 CLUSTER_BINARY := $(CLUSTER_BUILD)/Vfv_cluster_top
 CLUSTER_RESULT := $(CLUSTER_BUILD)/suite.result
-CLUSTER_CPP := $(wildcard dv/cluster/tb/*.cpp) $(CLUSTER_MODEL)/fv_cluster_model.cpp
-CLUSTER_DEPENDS := $(CLUSTER_CPP) $(wildcard dv/cluster/tb/*.h $(CLUSTER_MODEL)/*.h) \
+CLUSTER_CPP := $(wildcard dv/cluster/tb/*.cpp) dv/common/i2c_master.cpp \
+	dv/common/upset_injector.cpp $(CLUSTER_MODEL)/fv_cluster_model.cpp
+CLUSTER_DEPENDS := $(CLUSTER_CPP) $(wildcard dv/cluster/tb/*.h dv/common/*.h $(CLUSTER_MODEL)/*.h) \
 	$(CLUSTER_FILELIST) $(wildcard rtl/*.f rtl/*.sv rtl/*/*.sv)
 
 # As for the readout chip's harness: the generated model at -O1, the harness at -O2, random
@@ -21,7 +22,8 @@ CLUSTER_VFLAGS := --cc --exe --build --assert --no-timing --vpi \
 	--top-module fv_cluster_top -f $(CLUSTER_FILELIST) \
 	--x-assign unique --x-initial unique --threads 1 \
 	--Mdir $(CLUSTER_BUILD) -o Vfv_cluster_top --build-jobs $(CLUSTER_JOBS) \
-	-CFLAGS "$(CLUSTER_MODEL_OPT) -std=c++17 -I$(abspath $(CLUSTER_MODEL)) -I$(CURDIR)/dv/cluster/tb" \
+	-CFLAGS "$(CLUSTER_MODEL_OPT) -std=c++17 -I$(abspath $(CLUSTER_MODEL)) -I$(CURDIR)/dv/cluster/tb \
+	-I$(CURDIR)/dv/common" \
 	-MAKEFLAGS "OPT_FAST=-O2 OPT_SLOW=-O1 OPT_GLOBAL=-O1 OBJCACHE=$(CLUSTER_OBJCACHE)"
 
 # TARGETS

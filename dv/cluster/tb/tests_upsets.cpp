@@ -24,7 +24,8 @@ void upset_run(Bench& bench, uint64_t cycles) {
   bench.upsets.stop();
 
   // what the model cannot know: corrected and uncorrectable words, parity and claim errors
-  uint64_t register_flips = bench.upsets.injected[static_cast<int>(UpsetKind::kRegister)];
+  const UpsetInjector::Figures& figures = bench.upsets.figures();
+  uint64_t register_flips = figures.injected[static_cast<int>(UpsetKind::kRegister)];
   for (int number : {counter::kCoefSingle, counter::kCoefDouble, counter::kCamParity,
                      counter::kStoreErrors, counter::kClaimErrors})
     bench.rules.counter_range[number] = {0, 0xFFFF};
