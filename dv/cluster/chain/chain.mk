@@ -14,9 +14,9 @@ CHAIN_ROC_LIST := rtl/fv_roc_sim.f
 CHAIN_ENGINE_RTL := $(filter-out $(shell cat rtl/fv_roc.f),$(shell cat rtl/fv_cluster.f))
 CHAIN_RTL := dv/cluster/chain/fv_chain_top.sv
 CHAIN_CPP := $(wildcard dv/cluster/chain/*.cpp) dv/tb/agents.cpp dv/tb/link_parser.cpp \
-	dv/model/fv_model.cpp dv/cluster/model/fv_cluster_model.cpp
+	dv/common/i2c_master.cpp dv/model/fv_model.cpp dv/cluster/model/fv_cluster_model.cpp
 CHAIN_DEPENDS := $(CHAIN_CPP) $(CHAIN_RTL) $(wildcard dv/cluster/chain/*.h dv/tb/*.h \
-	dv/model/*.h dv/cluster/model/*.h) sw/fv_cluster_regs.h \
+	dv/common/*.h dv/model/*.h dv/cluster/model/*.h) sw/fv_cluster_regs.h \
 	$(wildcard rtl/*.f rtl/*.sv rtl/*/*.sv)
 
 # As in the readout chip's harness, the generated model builds at -O1 and the harness at -O2.
@@ -25,7 +25,7 @@ CHAIN_VFLAGS := --cc --exe --build --assert --no-timing \
 	--x-assign unique --x-initial unique --threads 1 \
 	--Mdir $(CHAIN_BUILD) -o Vfv_chain_top --build-jobs $(CHAIN_JOBS) \
 	-CFLAGS "-O1 -std=c++17 -I$(CURDIR)/dv/cluster/chain -I$(CURDIR)/dv/tb \
-	-I$(CURDIR)/dv/model -I$(CURDIR)/dv/cluster/model -I$(CURDIR)/sw" \
+	-I$(CURDIR)/dv/common -I$(CURDIR)/dv/model -I$(CURDIR)/dv/cluster/model -I$(CURDIR)/sw" \
 	-MAKEFLAGS "OPT_FAST=-O2 OPT_SLOW=-O1 OPT_GLOBAL=-O1"
 
 # TARGETS

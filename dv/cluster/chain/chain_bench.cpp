@@ -15,6 +15,7 @@ namespace {
 constexpr int kTdcWords = 80;  // 256 x 10 bits
 constexpr int kTotWords = 72;  // 256 x 9 bits
 constexpr int kSclPeriod = 80;
+constexpr int kBusFree = kSclPeriod;  // cycles of free bus before each START
 constexpr int kMaxReported = 12;
 constexpr int kL1aLatencyMargin = 8;
 constexpr double kL1aProbability = 1.0 / 40.0;  // 1 MHz at 40 MHz crossings
@@ -178,7 +179,7 @@ void ChainBench::cycle(bool roc_clock, uint8_t strobe) {
   top_->i_ready = setup_.random_ready ? static_cast<uint8_t>(random_() & 1) : 1;
 
   uint8_t scl = 1, sda = 1;
-  i2c_.drive(scl, sda);
+  i2c_.drive(scl, sda, cycle_ + 1);
   bool bus = sda && !top_->o_cluster_sda_oe;
   top_->i_cluster_scl = scl;
   top_->i_cluster_sda = bus;
@@ -277,27 +278,27 @@ void ChainBench::power_up() {
   for (int index = 0; index < kCoefficientClearCycles; ++index) engine_cycle();
 }
 
-bool ChainBench::transfer_done(const std::string& what) {
+bool ChainBench::transfer_done(int number, const std::string& what) {
   while (i2c_.busy() && !aborted_) step();
-  if (i2c_.result().failed) {
-    check(false, what, i2c_.result().error);
+  if (i2c_.result(number).failed) {
+    check(false, what, i2c_.result(number).error);
     return false;
   }
   return !aborted_;
 }
 
 bool ChainBench::engine_write(uint16_t address, const std::vector<uint16_t>& values) {
-  i2c_.start_write(address, values);
-  if (!transfer_done(format("I2C write at 0x%02X", address))) return false;
+  int number = i2c_.write(address, values, kBusFree);
+  if (!transfer_done(number, format("I2C write at 0x%02X", address))) return false;
   for (size_t index = 0; index < values.size(); ++index)
     cluster_.write_register(static_cast<uint16_t>(address + index), values[index]);
   return true;
 }
 
 bool ChainBench::engine_read(uint16_t address, int count, std::vector<uint16_t>& values) {
-  i2c_.start_read(address, count);
-  if (!transfer_done(format("I2C read at 0x%02X", address))) return false;
-  values = i2c_.result().data;
+  int number = i2c_.read(address, count, kBusFree);
+  if (!transfer_done(number, format("I2C read at 0x%02X", address))) return false;
+  values = i2c_.result(number).data;
   return static_cast<int>(values.size()) == count;
 }
 

@@ -12,9 +12,10 @@
 
 #include "agents.h"
 #include "fv_cluster_model.h"
+#include "fv_cluster_regs.h"
 #include "fv_model.h"
+#include "i2c_master.h"
 #include "link_parser.h"
-#include "register_master.h"
 
 class VerilatedContext;
 class Vfv_chain_top;
@@ -82,7 +83,7 @@ class ChainBench {
   void drive_front_end(const fv::CrossingInput& in);
 
   // I2C
-  bool transfer_done(const std::string& what);
+  bool transfer_done(int number, const std::string& what);
   bool engine_write(uint16_t address, const std::vector<uint16_t>& values);
   bool engine_read(uint16_t address, int count, std::vector<uint16_t>& values);
 
@@ -106,7 +107,7 @@ class ChainBench {
   tb::CommandDriver commands_;
   tb::LinkParser parser_;
   fvc::ClusterModel cluster_;
-  RegisterMaster i2c_;
+  common::I2cMaster i2c_{FV_CLUSTER_I2C_ADDRESS_BASE};
 
   uint64_t cycle_ = 0;
   bool roc_running_ = false;
