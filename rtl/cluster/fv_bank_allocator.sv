@@ -1,7 +1,9 @@
 // Bank allocation of the clusterer: tap loading, look-ahead loading from the store and bank tags.
 module fv_bank_allocator
   import fv_cluster_pkg::*;
-(
+#(
+    parameter int ENTRIES = CAM_ENTRIES  // per bank
+) (
     input  logic                                     i_clk,
     // The voted reset is read by the assertions only.
     // verilator lint_off UNUSEDSIGNAL
@@ -71,7 +73,7 @@ module fv_bank_allocator
     logic                    cluster;        // the open event is in cluster mode
     logic                    has_bank;
     logic [CAM_BANK_W-1:0]   bank;
-    logic [CAM_COUNT_W-1:0]  hits;           // hits of the open event, up to CAM_ENTRIES
+    logic [CAM_COUNT_W-1:0]  hits;           // hits of the open event, up to ENTRIES
     logic                    overfull;
     logic [STORE_ADDR_W-1:0] write_address;  // follows the store's write pointer
     logic [STORE_ADDR_W-1:0] event_start;
@@ -263,7 +265,7 @@ module fv_bank_allocator
       ahead_nxt[k].start = queue_scanned[k].start;
       ahead_nxt[k].hits = queue_scanned[k].hits;
       ahead_nxt[k].unusable = queue_scanned[k].skip || (queue_scanned[k].hits == '0)
-          || (queue_scanned[k].hits > CAM_COUNT_W'(CAM_ENTRIES));
+          || (queue_scanned[k].hits > CAM_COUNT_W'(ENTRIES));
     end
     ahead_nxt[0].valid = scan_valid;
     ahead_nxt[1].valid = scan_valid && (scan_next != control_r.queue_write);
@@ -591,7 +593,7 @@ module fv_bank_allocator
         ITEM_HIT: begin
           tap_nxt.write_address = tap.write_address + 1'b1;
           if (tap.open && tap.cluster) begin
-            if (tap.hits == CAM_COUNT_W'(CAM_ENTRIES)) begin
+            if (tap.hits == CAM_COUNT_W'(ENTRIES)) begin
               tap_nxt.overfull = 1'b1;
               tap_nxt.has_bank = 1'b0;
               if (tap.has_bank && !tap_lost) begin
@@ -790,7 +792,7 @@ module fv_bank_allocator
 
     a_hits_in_range :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        bank_r[b].hits <= CAM_COUNT_W'(CAM_ENTRIES));
+        bank_r[b].hits <= CAM_COUNT_W'(ENTRIES));
   end
 
   a_tap_bank_loading :

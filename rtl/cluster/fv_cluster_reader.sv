@@ -1,7 +1,9 @@
 // Event reader of the clusterer: store reads ahead of the output and the frame sequence.
 module fv_cluster_reader
   import fv_cluster_pkg::*;
-(
+#(
+    parameter int ENTRIES = CAM_ENTRIES  // per bank
+) (
     input  logic                                          i_clk,
     input  logic                                          i_rst_n,
     input  logic            [fv_pkg::TMR_COPIES-1:0]      i_rst_tmr_n,
@@ -56,7 +58,7 @@ module fv_cluster_reader
   localparam int JOB_DEPTH = 4;
   localparam int JOB_ADDR_W = 2;
   localparam int JOB_PTR_W = JOB_ADDR_W + 1;
-  localparam int SINGLE_WORDS_MAX = CAM_ENTRIES + 2;
+  localparam int SINGLE_WORDS_MAX = ENTRIES + 2;
 
   typedef enum logic [1:0] {
     JOB_EVENT = 2'd0,
@@ -672,7 +674,7 @@ module fv_cluster_reader
 
   a_claim_hits :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_claim |-> ((o_claim_hits != '0) && (o_claim_hits <= CAM_COUNT_W'(CAM_ENTRIES))));
+      o_claim |-> ((o_claim_hits != '0) && (o_claim_hits <= CAM_COUNT_W'(ENTRIES))));
 
   a_push_has_room :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_push |-> i_push_ready);

@@ -1,7 +1,9 @@
 // Clusterer: CAM banks with their allocator, the event reader and the output FIFO.
 module fv_clusterer
   import fv_cluster_pkg::*;
-(
+#(
+    parameter int ENTRIES = CAM_ENTRIES  // per bank
+) (
     input  logic                                     i_clk,
     input  logic                                     i_rst_n,
     input  logic            [fv_pkg::TMR_COPIES-1:0] i_rst_tmr_n,
@@ -129,7 +131,9 @@ module fv_clusterer
   assign fetch_response_valid  = i_response_valid && route_r.fetch[LATENCY-1];
 
   // BANK ALLOCATOR
-  fv_bank_allocator u_allocator (
+  fv_bank_allocator #(
+      .ENTRIES(ENTRIES)
+  ) u_allocator (
       .i_clk           (i_clk),
       .i_rst_n         (i_rst_n),
       .i_rst_tmr_n     (i_rst_tmr_n),
@@ -179,7 +183,9 @@ module fv_clusterer
     logic [CAM_COUNT_W-1:0] count;
     // verilator lint_on UNUSEDSIGNAL
 
-    fv_cam_bank u_bank (
+    fv_cam_bank #(
+        .ENTRIES(ENTRIES)
+    ) u_bank (
         .i_clk          (i_clk),
         .i_rst_n        (i_rst_n),
         .i_rst_tmr_n    (i_rst_tmr_n),
@@ -200,7 +206,9 @@ module fv_clusterer
   end
 
   // READER
-  fv_cluster_reader u_reader (
+  fv_cluster_reader #(
+      .ENTRIES(ENTRIES)
+  ) u_reader (
       .i_clk              (i_clk),
       .i_rst_n            (i_rst_n),
       .i_rst_tmr_n        (i_rst_tmr_n),
