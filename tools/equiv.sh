@@ -27,7 +27,12 @@ cp "$synth_dir/$top.v" "$output_dir/in/net.v"
 cp -r "$synth_dir/stages" "$output_dir/in/stages"
 
 # REFERENCE
-"${GATESYN:-gatesyn}" ref --top "$top" $(printf -- '--lib %s ' "${libraries[@]}") \
+# The reference takes the same top parameters as the synthesis.
+parameters=()
+for setting in ${SYNTH_PARAMETERS:-}; do
+  parameters+=(-G "$setting")
+done
+"${GATESYN:-gatesyn}" ref --top "$top" $(printf -- '--lib %s ' "${libraries[@]}") "${parameters[@]}" \
   --findings "$output_dir/in/findings.txt" -o "$output_dir/in/ref.v" -f "$root/$file_list"
 
 # An x, an undriven net or a full_case in the RTL may take any value in the netlist.

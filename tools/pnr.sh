@@ -16,8 +16,17 @@ for tool in "${GATESYN:-gatesyn}" "${LAYPNR:-laypnr}" "${EQCHECK:-eqcheck}"; do
 done
 test -d "${FLOW_HOME:-}/platforms/ihp-sg13g2" || { echo "FLOW_HOME does not hold the flow"; exit 1; }
 
+# UNIT PARAMETERS
+# unit_parameters.txt in the layout folder gives a unit's top parameters, as UNIT NAME=VALUE.
+parameters=""
+if [ -f "$layout_dir/unit_parameters.txt" ]; then
+  parameters="$(awk -v unit="$unit" '$1 == unit { $1 = ""; print }' "$layout_dir/unit_parameters.txt" | xargs)"
+fi
+export SYNTH_PARAMETERS="$parameters"
+
 rm -rf "$output_dir"
 mkdir -p "$output_dir"
+echo "$parameters" > "$output_dir/parameters.txt"
 start=$(date +%s)
 
 # SYNTHESIS

@@ -53,7 +53,14 @@ set_design_rules -same_polarity
 # the clock tree and the reset tree. The clock itself stays at the SDC period.
 set_layout_estimate -figures {aim 0.92}
 set_reset_inputs i_rst_n
-read_rtl -top $top {*}[read_file_list $file_list]
+# Parameters of the top, NAME=VALUE separated by spaces, as a reduced layout of a unit sets them.
+set parameters {}
+if {[info exists ::env(SYNTH_PARAMETERS)]} {
+  foreach setting $::env(SYNTH_PARAMETERS) {
+    lappend parameters -parameter $setting
+  }
+}
+read_rtl -top $top {*}$parameters {*}[read_file_list $file_list]
 read_sdc $sdc
 synthesize -stages $output_dir/stages
 
