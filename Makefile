@@ -112,6 +112,18 @@ pnr: tools-present
 	done
 	syn/layout/check_layout.py $(addprefix $(BUILD)/pnr/,$(PNR_UNITS))
 
+# The cluster engine's units take the same settings, from the engine's file list. The clusterer
+# is laid out with fewer CAM entries per bank (syn/layout/unit_parameters.txt).
+PNR_CLUSTER_UNITS ?= fv_clusterer fv_cam_bank fv_event_store fv_walk_corrector fv_cluster_config \
+  fv_coefficient_table fv_cluster_receiver fv_cluster_framer
+
+.PHONY: pnr-cluster
+pnr-cluster: tools-present
+	@for unit in $(PNR_CLUSTER_UNITS); do \
+	  $(call pnr_command,$$unit,$(SYNTH_LIST_$(CLUSTER_TOP)),syn/layout,$(BUILD)/pnr/$$unit) || true; \
+	done
+	syn/layout/check_layout.py $(addprefix $(BUILD)/pnr/,$(PNR_CLUSTER_UNITS))
+
 # DRC of a metal-filled copy of each unit layout and LVS of the layout itself, with the kit's decks
 .PHONY: pnr-physical
 pnr-physical:

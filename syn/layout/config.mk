@@ -24,6 +24,8 @@ export POST_FLOORPLAN_TCL = $(LAYOUT_DIR)reset_paths_on.tcl
 SRAM_DIR = $(PDK_ROOT)/ihp-sg13g2/libs.ref/sg13g2_sram
 SRAM_512X64 = RM_IHPSG13_1P_512x64_c2_bm_bist
 SRAM_1024X16 = RM_IHPSG13_1P_1024x16_c2_bm_bist
+SRAM_1024X64 = RM_IHPSG13_1P_1024x64_c2_bm_bist
+SRAM_256X64 = RM_IHPSG13_1P_256x64_c2_bm_bist
 
 define use_sram
 export ADDITIONAL_LEFS += $(SRAM_DIR)/lef/$(1).lef
@@ -34,7 +36,8 @@ export ADDITIONAL_TYP_LIBS += $(SRAM_DIR)/lib/$(1)_typ_1p20V_25C.lib
 endef
 
 # AREA PER UNIT
-# Units with macros get a fixed die. The ring's two macros are 784 um wide.
+# Units with macros get a fixed die. The ring's macros and the cluster engine's are 784 um wide,
+# 864 um with the placement halo.
 ifeq ($(UNIT),fv_ring_manager)
   $(eval $(call use_sram,$(SRAM_512X64)))
   export DIE_AREA = 0 0 1000 720
@@ -43,6 +46,14 @@ else ifeq ($(UNIT),fv_quadrant_collector)
   $(eval $(call use_sram,$(SRAM_1024X16)))
   export DIE_AREA = 0 0 640 640
   export CORE_AREA = 20 20 620 620
+else ifeq ($(UNIT),fv_event_store)
+  $(eval $(call use_sram,$(SRAM_1024X64)))
+  export DIE_AREA = 0 0 1100 1100
+  export CORE_AREA = 20 20 1080 1080
+else ifeq ($(UNIT),fv_coefficient_table)
+  $(eval $(call use_sram,$(SRAM_256X64)))
+  export DIE_AREA = 0 0 960 440
+  export CORE_AREA = 20 20 940 420
 else ifeq ($(UNIT),fv_column_readout)
   # Its 11,148 port bits need every track along the core edge, not every second one.
   export CORE_UTILIZATION = 45

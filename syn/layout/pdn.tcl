@@ -29,7 +29,10 @@ add_pdn_connect -grid core_grid -layers {TopMetal1 TopMetal2}
 # The macros bring their supplies out as Metal4 bars and block Metal1 to Metal4 inside.
 # Metal5 stripes across each macro pick up the bars and reach the TopMetal1 stripes above.
 set sram_masters {}
-foreach master {RM_IHPSG13_1P_512x64_c2_bm_bist RM_IHPSG13_1P_1024x16_c2_bm_bist} {
+foreach master {
+  RM_IHPSG13_1P_512x64_c2_bm_bist RM_IHPSG13_1P_1024x16_c2_bm_bist
+  RM_IHPSG13_1P_1024x64_c2_bm_bist RM_IHPSG13_1P_256x64_c2_bm_bist
+} {
   if {[[ord::get_db] findMaster $master] ne "NULL"} {
     lappend sram_masters $master
   }
