@@ -154,5 +154,12 @@ The entries below are those of the cluster engine. Its top-level suite lists its
   of which builds the engine's top or a unit testbench, and the engine's unit testbenches in the
   coverage builds.
 * ``make coverage`` and ``make formal`` cover the readout chip only. The cluster engine has no
-  line, branch or cover-point measurement and no proof yet, and its layout (``make pnr``) and
-  gate-level runs have not been done.
+  line, branch or cover-point measurement and no proof yet, and its gate-level runs have not been
+  done.
+* ``make pnr-cluster`` lays out the engine's units alone. The clusterer is laid out with 8 CAM
+  entries per bank and one bank alone with 64, not 128, so the seed select and the parallel
+  compare of a full bank have not been timed after layout. The one bank of 64 entries has the
+  least setup slack of the engine's units (2.262 ns at the slow corner, from the seed through the
+  compare to the gather registers). The corrector and its
+  coefficient table are laid out apart, and the engine's top level is not laid out. The DRC and
+  LVS of the PDK (``make pnr-physical``) have not been run on these units.
