@@ -24,6 +24,11 @@ CONTROL_NAMES = re.compile(
 DECLARATION = re.compile(
     r"^\s*(logic|wire|reg|bit|int|integer|localparam|parameter|input|output|inout|typedef|import|"
     r"module|endmodule|package|endpackage|function|endfunction|task|endtask|genvar|`)\b")
+# An array of a package or local type, such as "partial_t stage_nxt[STAGES];", is a declaration
+# too. A changed bound there gives an unused entry, not a fault.
+TYPED_ARRAY = re.compile(
+    r"^\s*(?!(return|assign|else|begin|end)\b)[A-Za-z_]\w*(::[A-Za-z_]\w*)?\s+"
+    r"(\[[^\]]*\]\s*)*[A-Za-z_]\w*\s*(\[[^\]]*\]\s*)+(/\*.*?\*/\s*)?;")
 IDENTIFIER_INDEX = re.compile(r"\[([A-Za-z_][A-Za-z0-9_.]*)\]")
 
 
@@ -122,7 +127,7 @@ def candidates(path):
             if always_depth <= 0 and (not starts_block or stripped.endswith(";")):
                 always_depth = None
 
-        if not stripped or DECLARATION.match(code) or starts_block:
+        if not stripped or DECLARATION.match(code) or TYPED_ARRAY.match(code) or starts_block:
             continue
         applicable = [name for name, apply in OPERATORS if apply(code) is not None]
         if not applicable:
