@@ -2,12 +2,15 @@
 module fv_coefficient_table
   import fv_pkg::*;
   import fv_cluster_pkg::*;
-(
+#(
+    parameter  int DEPTH     = COEF_DEPTH,
+    localparam int ADDRESS_W = $clog2(DEPTH)
+) (
     input  logic                             i_clk,
     input  logic                             i_rst_n,
     input  logic           [ TMR_COPIES-1:0] i_rst_tmr_n,
     input  logic                             i_read,
-    input  logic           [COEF_ADDR_W-1:0] i_read_address,
+    input  logic           [  ADDRESS_W-1:0] i_read_address,
     output logic           [COEF_DATA_W-1:0] o_read_data,
     output logic                             o_read_error,
     input  coef_request_t                    i_request,
@@ -17,7 +20,7 @@ module fv_coefficient_table
     output logic                             o_mismatch
 );
 
-  localparam int CLEAR_W = COEF_ADDR_W + 1;  // address and done bit
+  localparam int CLEAR_W = ADDRESS_W + 1;  // address and done bit
   localparam int CODEWORD_W = COEF_CODE_W + COEF_DATA_W;
   localparam int PAD_W = COEF_WORD_W - CODEWORD_W;
 
@@ -30,21 +33,21 @@ module fv_coefficient_table
 
   // One read on its way from the port to the answer
   typedef struct packed {
-    read_kind_e             kind;
-    logic                   zero;         // not yet cleared, answered with zero coefficients
-    logic                   overwritten;  // committed through I2C since the scrub read it
-    logic [COEF_ADDR_W-1:0] address;
+    read_kind_e           kind;
+    logic                 zero;         // not yet cleared, answered with zero coefficients
+    logic                 overwritten;  // committed through I2C since the scrub read it
+    logic [ADDRESS_W-1:0] address;
   } flight_t;
 
   typedef struct packed {
     logic [CLEAR_W-1:0]            clear;           // next word to clear
-    logic [COEF_ADDR_W-1:0]        scrub;           // next word to scrub
+    logic [ADDRESS_W-1:0]          scrub;           // next word to scrub
     logic                          commit_pending;
-    logic [COEF_ADDR_W-1:0]        commit_address;
+    logic [ADDRESS_W-1:0]          commit_address;
     logic                          load_pending;
-    logic [COEF_ADDR_W-1:0]        load_address;
+    logic [ADDRESS_W-1:0]          load_address;
     logic                          repair_pending;  // scrub write-back
-    logic [COEF_ADDR_W-1:0]        repair_address;
+    logic [ADDRESS_W-1:0]          repair_address;
     flight_t [COEF_READ_LATENCY:1] flight;
   } control_t;
 
@@ -88,7 +91,7 @@ module fv_coefficient_table
   logic                         answer_error_r;
   read_kind_e                   answer_kind;
   logic                         answer_overwritten;
-  logic       [COEF_ADDR_W-1:0] answer_address;
+  logic       [  ADDRESS_W-1:0] answer_address;
 
   assign answer_kind = control_r.flight[COEF_READ_LATENCY].kind;
   assign answer_overwritten = control_r.flight[COEF_READ_LATENCY].overwritten;
@@ -137,7 +140,7 @@ module fv_coefficient_table
   // commit, the load, the write-back and the scrub read, in this order. The port rests in reset.
   logic                         access_enable;
   logic                         access_write;
-  logic       [COEF_ADDR_W-1:0] access_address;
+  logic       [  ADDRESS_W-1:0] access_address;
   logic       [COEF_WORD_W-1:0] access_wdata;
   read_kind_e                   access_kind;
   // the pad bits above the code are written as zero and never read
@@ -145,7 +148,7 @@ module fv_coefficient_table
   logic       [COEF_WORD_W-1:0] sram_rdata;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  assign clearing = !control_r.clear[COEF_ADDR_W];
+  assign clearing = !control_r.clear[ADDRESS_W];
   assign grant_clear = !i_read && clearing;
   assign grant_commit = !i_read && !clearing && control_r.commit_pending;
   assign grant_load = !i_read && !clearing && !control_r.commit_pending && control_r.load_pending;
@@ -165,7 +168,7 @@ module fv_coefficient_table
     end else if (grant_clear) begin
       // the code of zero coefficients is zero
       access_write   = 1'b1;
-      access_address = control_r.clear[COEF_ADDR_W-1:0];
+      access_address = control_r.clear[ADDRESS_W-1:0];
     end else if (grant_commit) begin
       access_write   = 1'b1;
       access_address = control_r.commit_address;
@@ -186,7 +189,7 @@ module fv_coefficient_table
   end
 
   fv_sram_sp #(
-      .DEPTH(COEF_DEPTH),
+      .DEPTH(DEPTH),
       .WIDTH(COEF_WORD_W)
   ) u_sram (
       .i_clk    (i_clk),
@@ -200,7 +203,7 @@ module fv_coefficient_table
   // CONTROL
   // A new load makes the loads still on their way stale, so the response shows the latest one.
   function automatic flight_t advance(input flight_t flight, input logic commit,
-                                      input logic [COEF_ADDR_W-1:0] commit_address,
+                                      input logic [ADDRESS_W-1:0] commit_address,
                                       input logic drop_scrub, input logic drop_load);
     flight_t result;
     result = flight;
@@ -230,14 +233,14 @@ module fv_coefficient_table
     // held requests
     if (i_request.commit) begin
       control_nxt.commit_pending = 1'b1;
-      control_nxt.commit_address = i_request.address;
+      control_nxt.commit_address = i_request.address[ADDRESS_W-1:0];
     end else if (grant_commit) begin
       control_nxt.commit_pending = 1'b0;
     end
 
     if (i_request.load) begin
       control_nxt.load_pending = 1'b1;
-      control_nxt.load_address = i_request.address;
+      control_nxt.load_address = i_request.address[ADDRESS_W-1:0];
     end else if (grant_load) begin
       control_nxt.load_pending = 1'b0;
     end
@@ -254,7 +257,7 @@ module fv_coefficient_table
     // reads on their way
     control_nxt.flight[1] = '{
         kind: access_kind,
-        zero: clearing && (access_address >= control_r.clear[COEF_ADDR_W-1:0]),
+        zero: clearing && (access_address >= control_r.clear[ADDRESS_W-1:0]),
         overwritten: 1'b0,
         address: access_address
     };
@@ -320,7 +323,7 @@ module fv_coefficient_table
   // ASSERTIONS
 `ifndef SYNTHESIS
   logic [31:0] cycle_r;  // since reset
-  logic [31:0] visit_r[COEF_DEPTH];  // last clear or scrub answer of each word
+  logic [31:0] visit_r[DEPTH];  // last clear or scrub answer of each word
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin

@@ -2,7 +2,9 @@
 module fv_event_list
   import fv_pkg::*;
   import fv_cluster_pkg::*;
-(
+#(
+    parameter int DEPTH = BOUNDARY_DEPTH
+) (
     input  logic                                i_clk,
     // The voted reset only qualifies the assertions, so synthesis leaves it unread.
     // verilator lint_off UNUSEDSIGNAL
@@ -19,8 +21,9 @@ module fv_event_list
     output logic                                o_mismatch
 );
 
-  localparam int SLOT_W = BOUNDARY_PTR_W - 1;
-  localparam logic [BOUNDARY_PTR_W-1:0] DEPTH = BOUNDARY_PTR_W'(BOUNDARY_DEPTH);
+  localparam int PTR_W = $clog2(DEPTH) + 1;  // address and wrap bit
+  localparam int SLOT_W = PTR_W - 1;
+  localparam logic [PTR_W-1:0] ENTRIES = PTR_W'(DEPTH);
 
   typedef struct packed {
     boundary_t                  data;
@@ -28,20 +31,20 @@ module fv_event_list
   } slot_t;
 
   typedef struct packed {
-    logic [BOUNDARY_PTR_W-1:0] write;
-    logic [BOUNDARY_PTR_W-1:0] read;
-    logic                      head_valid;  // head register holds the entry at read
+    logic [PTR_W-1:0] write;
+    logic [PTR_W-1:0] read;
+    logic             head_valid;  // head register holds the entry at read
   } pointers_t;
 
   pointers_t pointers_r;
   pointers_t pointers_nxt;
-  logic [BOUNDARY_PTR_W-1:0] used;
-  logic [BOUNDARY_PTR_W-1:0] read_next;
+  logic [PTR_W-1:0] used;
+  logic [PTR_W-1:0] read_next;
   logic full;
   logic push;
   logic pop;
   logic [BOUNDARY_CODE_W-1:0] push_code;
-  slot_t boundary_slot_r[BOUNDARY_DEPTH]  /* verilator public_flat_rw */;
+  slot_t boundary_slot_r[DEPTH]  /* verilator public_flat_rw */;
   slot_t current_slot;
   slot_t following_slot;
   slot_t head_slot;
@@ -64,10 +67,10 @@ module fv_event_list
 
   // POINTERS
   assign used = pointers_r.write - pointers_r.read;
-  assign full = (used == DEPTH);
+  assign full = (used == ENTRIES);
   assign o_empty = (used == '0);
-  assign o_free_entries = DEPTH - used;
-  assign read_next = pointers_r.read + BOUNDARY_PTR_W'(1);
+  assign o_free_entries = BOUNDARY_PTR_W'(ENTRIES - used);
+  assign read_next = pointers_r.read + PTR_W'(1);
 
   // A push into a full list is a fault of the store; it is refused here to keep the pointers
   // consistent, and the assertion below reports it.
@@ -79,7 +82,7 @@ module fv_event_list
   always_comb begin
     pointers_nxt = pointers_r;
     if (push) begin
-      pointers_nxt.write = pointers_r.write + BOUNDARY_PTR_W'(1);
+      pointers_nxt.write = pointers_r.write + PTR_W'(1);
     end
     if (pop) begin
       pointers_nxt.read       = read_next;
@@ -137,7 +140,7 @@ module fv_event_list
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_pop |-> pointers_r.head_valid);
 
   a_within_depth :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) used <= DEPTH);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) used <= ENTRIES);
 
   a_head_only_when_filled :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) pointers_r.head_valid |-> !o_empty);

@@ -2,7 +2,9 @@
 module fv_event_store
   import fv_pkg::*;
   import fv_cluster_pkg::*;
-(
+#(
+    parameter int LIST_DEPTH = BOUNDARY_DEPTH
+) (
     input  logic                                              i_clk,
     input  logic                                              i_rst_n,
     input  logic                           [  TMR_COPIES-1:0] i_rst_tmr_n,
@@ -289,7 +291,9 @@ module fv_event_store
     end
   end
 
-  fv_event_list u_list (
+  fv_event_list #(
+      .DEPTH(LIST_DEPTH)
+  ) u_list (
       .i_clk         (i_clk),
       .i_rst_n       (i_rst_n),
       .i_rst_tmr_n   (i_rst_tmr_n),
