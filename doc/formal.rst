@@ -6,8 +6,10 @@ Formal proofs
 around the unit with the helper registers its properties need (counters, shadow copies, a watched
 item). The RTL is read with ``SYNTHESIS`` defined, which leaves its own assertions out, and each
 proof checks that it elaborated exactly the assertions it was written with. All proofs are
-unbounded (k-induction with the smtbmc engine and Yices) at the package sizes. A cover task next to
-each proof must reach the watched and bounding cases, so no proof passes vacuously. A failing,
+unbounded (k-induction with the smtbmc engine and Yices). The readout chip's proofs run at the
+package sizes. The cluster engine's proofs run at the small sizes of the table, which the wrapper
+sets through a module parameter whose default is the package size. A cover task next to each
+proof must reach the watched and bounding cases, so no proof passes vacuously. A failing,
 undecided or timed-out proof fails the target.
 
 =============  ==========================================================  =============  =========
@@ -38,6 +40,16 @@ trigger_order  Entries are formed from the accepted triggers one after     32 en
                records included.
 secded         The SECDED pair returns a clean 64-bit codeword unchanged   64 data bits   1
                and unflagged.
+event_list     The event list releases the committed events of the event   4 entries,     3
+               store in commit order. It holds exactly the committed       1,024 words
+               events and placed runs not yet popped, so a rolled-back
+               event is never listed and no entry leaves twice. A watched
+               event is at the head, with its start address and word
+               count, once the entries listed before it have been popped.
+scrub          A scrub write-back of the coefficient table carries a word  8 words        6
+               read from its own address after the last write of that
+               address by the clear or I2C, so a commit since the scrub
+               read cancels the write-back.
 =============  ==========================================================  =============  =========
 
 Together the two trigger_order tasks give the order of frames. Entries cover the triggers in
@@ -64,6 +76,13 @@ reset. Inputs not named here are free.
   trigger in the same cycle. A record counts at most 4,095 triggers, where its counts saturate.
   Triggers that a record counts after a second EC0 are flagged by design, so their L1IDs are not
   checked.
+* In the event_list proof the items follow the corrector's order (a start outside an event, every
+  other item inside one), the store SRAM returns free data, and the reader pops only a shown head
+  and releases at most the committed words. Commits and rollbacks are taken from the tap.
+* In the scrub proof the SRAM returns free data, and corrector reads and I2C requests are free.
+  Each register between the SRAM and the write-back carries a tag of the watched address: the
+  word was read from it, and it has not been written by the clear or a commit since. The data
+  is left free because the property does not depend on the SECDED code.
 * The trigger_order proofs use a clean model of the SECDED pair (constant code, data passed
   through). This is sound without upsets because every word enters the trigger FIFO through the
   encoder, and the secded proof shows that the real decoder returns such a word unchanged.
@@ -75,19 +94,25 @@ Each property is also written as concurrent SVA in a bind module next to its pro
 testbench loads it, so both simulators check it in every run of ``make test``, and a failing twin
 fails that testbench.
 
-==========================  ======================  ================  =============
-Bind module                 Bound into              Testbench         Proof
-==========================  ======================  ================  =============
-``fv_tmr_reg_sva``          ``fv_tmr_reg``          ``tb_tmr_reg``    tmr_reg
-``fv_column_sva``           ``fv_column``           ``tb_collector``  column
-``fv_ring_manager_sva``     ``fv_ring_manager``     ``tb_ring``       ring
-``fv_quadrant_engine_sva``  ``fv_quadrant_engine``  ``tb_matcher``    credits
-``fv_event_fifo_sva``       ``fv_event_fifo``       ``tb_builder``    credits
-``fv_trigger_matcher_sva``  ``fv_trigger_matcher``  ``tb_matcher``    trigger_order
-==========================  ======================  ================  =============
+============================  ========================  =====================  =============
+Bind module                   Bound into                Testbench              Proof
+============================  ========================  =====================  =============
+``fv_tmr_reg_sva``            ``fv_tmr_reg``            ``tb_tmr_reg``         tmr_reg
+``fv_column_sva``             ``fv_column``             ``tb_collector``       column
+``fv_ring_manager_sva``       ``fv_ring_manager``       ``tb_ring``            ring
+``fv_quadrant_engine_sva``    ``fv_quadrant_engine``    ``tb_matcher``         credits
+``fv_event_fifo_sva``         ``fv_event_fifo``         ``tb_builder``         credits
+``fv_trigger_matcher_sva``    ``fv_trigger_matcher``    ``tb_matcher``         trigger_order
+``fv_event_store_sva``        ``fv_event_store``        ``tb_event_store``     event_list
+``fv_coefficient_table_sva``  ``fv_coefficient_table``  ``tb_walk_corrector``  scrub
+============================  ========================  =====================  =============
 
 The twins check every address, word and trigger where the proofs watch one. The engine twin counts
 the words it has sent and not had back, because the event FIFO is not in the matcher testbench.
 The trigger twin keeps the accepted L1IDs in a queue and takes the FIFO as empty from its
 pointers, because the head shows a new entry a cycle after its write. After an uncorrectable entry,
 which leaves as one flagged frame, it resumes at the next empty FIFO.
+
+The event store twin keeps every committed event and placed run in a queue, in order, and checks
+each head against it. An uncorrectable entry keeps its place in the queue, and only its fields go
+unchecked. The table twin tags every address read, so it checks each write-back of every word.

@@ -8,4 +8,5 @@ rtl/common/fv_sram_sp.sv
 rtl/cluster/fv_dropped_run.sv
 rtl/cluster/fv_event_list.sv
 rtl/cluster/fv_event_store.sv
+dv/formal/event_list/fv_event_store_sva.sv
 dv/unit/cluster/tb_event_store.sv

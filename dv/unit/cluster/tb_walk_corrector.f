@@ -8,6 +8,7 @@ rtl/cluster/fv_cluster_pkg.sv
 rtl/cluster/fv_bin_divider.sv
 rtl/cluster/fv_walk_corrector.sv
 rtl/cluster/fv_coefficient_table.sv
+dv/formal/scrub/fv_coefficient_table_sva.sv
 dv/cluster/model/fv_cluster_model.cpp
 dv/unit/cluster/tb_walk_corrector_dpi.cpp
 dv/unit/cluster/tb_walk_corrector.sv
