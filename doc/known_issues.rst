@@ -153,6 +153,6 @@ The entries below are those of the cluster engine. Its top-level suite lists its
   half hour that the requirements aim at. Most of the growth is the engine's 30 mutant rows, each
   of which builds the engine's top or a unit testbench, and the engine's unit testbenches in the
   coverage builds.
-* ``make coverage`` and ``make formal`` cover the readout chip only. The cluster engine has no
-  line, branch or cover-point measurement and no proof yet, and its layout (``make pnr``) and
-  gate-level runs have not been done.
+* ``make coverage`` covers the readout chip only. The cluster engine has no line, branch or
+  cover-point measurement, its proofs cover only the event list and the scrubber (Formal proofs),
+  and its layout (``make pnr``) and gate-level runs have not been done.
