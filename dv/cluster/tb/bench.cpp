@@ -63,8 +63,13 @@ Bench::Bench(const std::string& name, uint64_t seed, uint64_t max_cycles)
   top_->i_scl = 1;
   top_->i_sda = 1;
   top_->eval();
+
+  // A synthesized netlist is flattened and holds none of the test-access arrays, so its build
+  // (CTB_NETLIST) skips them. Only tests that flip no stored bit run on it.
+#ifndef CTB_NETLIST
   upsets.find_targets();
   check_test_access();
+#endif
 }
 
 // The arrays of the design note's Test access section must hold the entries it gives, or the
@@ -332,8 +337,10 @@ void Bench::finish() {
   int disagree = upsets.disagreeing_registers();
   if (disagree)
     error(std::to_string(disagree) + " triplicated registers with copies that disagree");
+#ifndef CTB_NETLIST
   if (upsets.arrays(UpsetKind::kRegister).empty())
     error("no triplicated register copies (copy_r) found below fv_cluster_top");
+#endif
   checker.finish();
 }
 
