@@ -191,7 +191,8 @@ another. Banks and queue entries of events that the reader has passed are freed.
 needs a bank and none is free, it takes the waiting bank of a later event, or the one the tap is
 loading, so later events can never block it. The eviction order and the reader's position are
 registered from the previous cycle's state, and the loader's queue is read a cycle ahead of its
-decision. When the loader and the tap both want a free bank in one cycle, the loader keeps the
+decision. The queue has no reset, so an entry read at or past the write pointer is registered as
+zeros, which keeps the triplicated read register and its mismatch flag known after power-up. When the loader and the tap both want a free bank in one cycle, the loader keeps the
 lowest free bank and the tap takes the next one.
 
 For each event-list entry the reader:

@@ -257,16 +257,24 @@ module fv_bank_allocator
   // The entries at the scan pointer and the one after are read into registers and decided on in
   // the next cycle, so the queue read stays off the bank decision. The scan still steps once per
   // cycle, and a rewind costs one cycle.
+  // An entry past the write pointer may never have been written since power-up. Its fields are
+  // zeroed, so that the three copies of u_ahead load a known value and the mismatch flag stays
+  // known. Nothing reads the fields of an entry that is not valid.
   always_comb begin
-    for (int k = 0; k < 2; k++) begin
-      ahead_nxt[k].pointer = (k == 0) ? control_r.queue_scan : scan_next;
-      ahead_nxt[k].start = queue_scanned[k].start;
-      ahead_nxt[k].hits = queue_scanned[k].hits;
-      ahead_nxt[k].unusable = queue_scanned[k].skip || (queue_scanned[k].hits == '0)
-          || (queue_scanned[k].hits > CAM_COUNT_W'(CAM_ENTRIES));
-    end
     ahead_nxt[0].valid = scan_valid;
     ahead_nxt[1].valid = scan_valid && (scan_next != control_r.queue_write);
+    for (int k = 0; k < 2; k++) begin
+      ahead_nxt[k].pointer = (k == 0) ? control_r.queue_scan : scan_next;
+      ahead_nxt[k].start = '0;
+      ahead_nxt[k].hits = '0;
+      ahead_nxt[k].unusable = 1'b0;
+      if (ahead_nxt[k].valid) begin
+        ahead_nxt[k].start = queue_scanned[k].start;
+        ahead_nxt[k].hits = queue_scanned[k].hits;
+        ahead_nxt[k].unusable = queue_scanned[k].skip || (queue_scanned[k].hits == '0)
+            || (queue_scanned[k].hits > CAM_COUNT_W'(CAM_ENTRIES));
+      end
+    end
   end
 
   fv_tmr_reg #(
