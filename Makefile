@@ -93,9 +93,19 @@ CLUSTER_SDC := syn/fv_cluster.sdc
 synth-cluster: tools-present
 	$(call synth_command,$(CLUSTER_TOP),$(SYNTH_LIST_$(CLUSTER_TOP)),$(CLUSTER_SDC),$(BUILD)/synth_cluster)
 
+# The engine's equivalence check and gate-level runs take this netlist, synthesized again when it
+# is missing or older than the RTL, the constraints or the synthesis script.
+CLUSTER_NETLIST := $(BUILD)/synth_cluster/$(CLUSTER_TOP).v
+$(CLUSTER_NETLIST): $(wildcard rtl/*.f rtl/*.sv rtl/*/*.sv) $(CLUSTER_SDC) tools/synth.tcl
+	$(MAKE) synth-cluster
+
 # The synthesized netlist is proved equal to the RTL.
 equiv: synth
 	$(call equiv_command,$(TOP),$(SYNTH_LIST),$(BUILD)/synth,$(BUILD)/equiv)
+
+.PHONY: equiv-cluster
+equiv-cluster: tools-present $(CLUSTER_NETLIST)
+	$(call equiv_command,$(CLUSTER_TOP),$(SYNTH_LIST_$(CLUSTER_TOP)),$(BUILD)/synth_cluster,$(BUILD)/equiv_cluster)
 
 # LAYOUT
 # Each unit is synthesized alone and laid out from the shared settings in syn/layout. The column
@@ -276,8 +286,64 @@ gate-smoke: tools-present
 	@cat $(GATE_SMOKE_RESULT)
 	@grep -q '^PASS' $(GATE_SMOKE_RESULT)
 
+# CLUSTER ENGINE AT GATE LEVEL
+# The same two checks for the engine's netlist: its harness's test smoke, and reset from X with
+# every engine register read back.
+GATE_CLUSTER_NETLIST := $(CLUSTER_NETLIST)
+include dv/gate/cluster_smoke.mk
+
+.PHONY: gate-cluster-smoke
+gate-cluster-smoke: tools-present
+	@$(MAKE) $(GATE_CLUSTER_SMOKE_RESULT)
+	@cat $(GATE_CLUSTER_SMOKE_RESULT)
+	@grep -q '^PASS' $(GATE_CLUSTER_SMOKE_RESULT)
+
+GATE_CLUSTER_RESET := $(BUILD)/gate/cluster_reset
+GATE_CLUSTER_RESET_RESULTS := $(addprefix $(GATE_CLUSTER_RESET)/,netlist.result rtl.result \
+  netlist_read.result rtl_read.result)
+GATE_CLUSTER_TB := dv/gate/tb_gate_reset_cluster.f
+GATE_CLUSTER_TB_TOP := tb_gate_reset_cluster
+GATE_CLUSTER_NETLIST_RUN = $(call gate_sim_command,$(GATE_CLUSTER_NETLIST),$(GATE_CLUSTER_TB), \
+  $(GATE_CLUSTER_TB_TOP),$(SIM4_SEED),$(1))
+GATE_CLUSTER_RTL_RUN = $(call rtl_x_sim_command,$(SIM_LIST_$(CLUSTER_TOP)),$(GATE_CLUSTER_TB), \
+  $(GATE_CLUSTER_TB_TOP),$(SIM4_SEED),$(1))
+
+.PHONY: gate-cluster-reset
+gate-cluster-reset: tools-present $(GATE_CLUSTER_NETLIST)
+	@rm -f $(GATE_CLUSTER_RESET_RESULTS)
+	@$(MAKE) $(GATE_CLUSTER_RESET_RESULTS)
+	@cat $(GATE_CLUSTER_RESET_RESULTS)
+	@failed=$$(cat $(GATE_CLUSTER_RESET_RESULTS) | grep -c -v '^PASS' || true); \
+	echo "cluster engine gate reset: $$(( $(words $(GATE_CLUSTER_RESET_RESULTS)) - failed )) passed, $$failed failed"; \
+	test "$$failed" -eq 0
+
+$(GATE_CLUSTER_RESET)/netlist.result: FORCE
+	@mkdir -p $(@D)
+	@$(call gate_reset_run,engine netlist from X,$(call GATE_CLUSTER_NETLIST_RUN,),netlist)
+
+$(GATE_CLUSTER_RESET)/rtl.result: FORCE
+	@mkdir -p $(@D)
+	@$(call gate_reset_run,engine RTL from X,$(call GATE_CLUSTER_RTL_RUN,),rtl)
+
+$(GATE_CLUSTER_RESET)/netlist_read.result: FORCE
+	@mkdir -p $(@D)
+	@$(call gate_reset_run,engine netlist with reads,$(call GATE_CLUSTER_NETLIST_RUN,$(GATE_READ)),netlist_read)
+
+$(GATE_CLUSTER_RESET)/rtl_read.result: FORCE
+	@mkdir -p $(@D)
+	@$(call gate_reset_run,engine RTL with reads,$(call GATE_CLUSTER_RTL_RUN,$(GATE_READ)),rtl_read)
+
+.PHONY: gate-cluster
+gate-cluster: gate-cluster-smoke gate-cluster-reset
+
+# Both tops, each check run even when another fails
 .PHONY: gate
-gate: gate-smoke gate-reset
+gate:
+	@status=0; \
+	for check in gate-smoke gate-reset gate-cluster-smoke gate-cluster-reset; do \
+	  $(MAKE) $$check || { echo "$$check failed"; status=1; }; \
+	done; \
+	exit $$status
 
 # MUTANTS
 mutants:
