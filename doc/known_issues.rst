@@ -154,5 +154,8 @@ The entries below are those of the cluster engine. Its top-level suite lists its
   of which builds the engine's top or a unit testbench, and the engine's unit testbenches in the
   coverage builds.
 * ``make coverage`` and ``make formal`` cover the readout chip only. The cluster engine has no
-  line, branch or cover-point measurement and no proof yet, and its layout (``make pnr``) and
-  gate-level runs have not been done.
+  line, branch or cover-point measurement and no proof yet, and its layout (``make pnr``) has not
+  been done.
+* The engine's netlist runs only the top-level test ``smoke`` at gate level. Synthesis flattens
+  the test-access arrays that the upset tests and the coefficient-table tests flip, so those tests
+  run on the RTL alone.
