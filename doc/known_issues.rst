@@ -155,8 +155,8 @@ The entries below are those of the cluster engine. Its top-level suite lists its
   of which builds the engine's top or a unit testbench, and the engine's unit testbenches in the
   coverage builds.
 * ``make coverage`` covers the readout chip only. The cluster engine has no line, branch or
-  cover-point measurement, its proofs cover only the event list and the scrubber (Formal proofs),
-  and its gate-level runs have not been done.
+  cover-point measurement, and its proofs cover only the event list and the scrubber (Formal
+  proofs).
 * ``make pnr-cluster`` lays out the engine's units alone. The clusterer is laid out with 8 CAM
   entries per bank and one bank alone with 64, not 128, so the seed select and the parallel
   compare of a full bank have not been timed after layout. The one bank of 64 entries has the
@@ -164,3 +164,6 @@ The entries below are those of the cluster engine. Its top-level suite lists its
   compare to the gather registers). The corrector and its
   coefficient table are laid out apart, and the engine's top level is not laid out. The DRC and
   LVS of the PDK (``make pnr-physical``) have not been run on these units.
+* The engine's netlist runs only the top-level test ``smoke`` at gate level. Synthesis flattens
+  the test-access arrays that the upset tests and the coefficient-table tests flip, so those tests
+  run on the RTL alone.
