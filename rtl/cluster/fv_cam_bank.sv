@@ -1,5 +1,7 @@
 // CAM bank: the sorted hits of one event and the seed loop that clusters them.
-module fv_cam_bank (
+module fv_cam_bank #(
+    parameter int ENTRIES = fv_cluster_pkg::CAM_ENTRIES
+) (
     input  logic                                                               i_clk,
     input  logic                                                               i_rst_n,
     input  logic                    [                  fv_pkg::TMR_COPIES-1:0] i_rst_tmr_n,
@@ -66,15 +68,15 @@ module fv_cam_bank (
   } gather_t;
 
   // ENTRIES
-  cam_entry_t                      cam_entry_r      [CAM_ENTRIES]  /* verilator public_flat_rw */;
+  cam_entry_t                      cam_entry_r      [ENTRIES]  /* verilator public_flat_rw */;
 
   // TRIPLICATED STATE
   control_t                        control_r;
   control_t                        control_nxt;
   logic       [   CAM_COUNT_W-1:0] count_r;
   logic       [   CAM_COUNT_W-1:0] count_nxt;
-  logic       [   CAM_ENTRIES-1:0] claimed_r;
-  logic       [   CAM_ENTRIES-1:0] claimed_nxt;
+  logic       [       ENTRIES-1:0] claimed_r;
+  logic       [       ENTRIES-1:0] claimed_nxt;
   logic                            control_mismatch;
   logic                            count_mismatch;
   logic                            claimed_mismatch;
@@ -99,12 +101,12 @@ module fv_cam_bank (
   logic                         insert_take;
   logic       [      KEY_W-1:0] hit_key;
   cam_entry_t                   hit_entry;
-  logic       [CAM_ENTRIES-1:0] occupied;
-  logic       [CAM_ENTRIES-1:0] behind;  // occupied and sorted after the new hit
-  logic       [CAM_ENTRIES-1:0] entry_load;
+  logic       [    ENTRIES-1:0] occupied;
+  logic       [    ENTRIES-1:0] behind;  // occupied and sorted after the new hit
+  logic       [    ENTRIES-1:0] entry_load;
 
   assign insert_base = i_clear ? '0 : count_r;
-  assign insert_take = i_insert && (insert_base != CAM_COUNT_W'(CAM_ENTRIES));
+  assign insert_take = i_insert && (insert_base != CAM_COUNT_W'(ENTRIES));
   assign hit_key = sort_key(i_hit.tot, i_hit.column, i_hit.row, i_hit.offset);
 
   always_comb begin
@@ -118,7 +120,7 @@ module fv_cam_bank (
   end
 
   always_comb begin
-    for (int i = 0; i < CAM_ENTRIES; i++) begin
+    for (int i = 0; i < ENTRIES; i++) begin
       occupied[i] = CAM_COUNT_W'(i) < count_r;
       behind[i] = occupied[i] && !i_clear &&
           (sort_key(cam_entry_r[i].tot, cam_entry_r[i].column, cam_entry_r[i].row,
@@ -126,12 +128,12 @@ module fv_cam_bank (
     end
   end
 
-  cam_entry_t entry_nxt[CAM_ENTRIES];
+  cam_entry_t entry_nxt[ENTRIES];
 
   // Entries behind the insertion point move up by one, and the first of them, or the entry at
   // the count, takes the new hit.
   always_comb begin
-    for (int i = 0; i < CAM_ENTRIES; i++) begin
+    for (int i = 0; i < ENTRIES; i++) begin
       if (i == 0) begin
         entry_nxt[i]  = hit_entry;
         entry_load[i] = insert_take && (behind[i] || (insert_base == '0));
@@ -144,7 +146,7 @@ module fv_cam_bank (
   end
 
   always_ff @(posedge i_clk) begin
-    for (int i = 0; i < CAM_ENTRIES; i++) begin
+    for (int i = 0; i < ENTRIES; i++) begin
       if (entry_load[i]) begin
         cam_entry_r[i] <= entry_nxt[i];
       end
@@ -176,15 +178,15 @@ module fv_cam_bank (
   // wait for the count compare. The lowest unclaimed entry is found and muxed per group of eight,
   // in parallel with the search for the lowest open group.
   localparam int GROUP_W = 8;
-  localparam int GROUPS = CAM_ENTRIES / GROUP_W;
+  localparam int GROUPS = ENTRIES / GROUP_W;
 
-  logic       [CAM_ENTRIES-1:0]              unclaimed;
+  logic       [    ENTRIES-1:0]              unclaimed;
   logic       [     GROUPS-1:0][GROUP_W-1:0] group_unclaimed;
   logic       [     GROUPS-1:0][GROUP_W-1:0] group_lowest;
   logic       [     GROUPS-1:0]              group_open;
   logic       [     GROUPS-1:0]              group_first;
   cam_entry_t                                group_seed      [GROUPS];
-  logic       [CAM_ENTRIES-1:0]              first;
+  logic       [    ENTRIES-1:0]              first;
   logic                                      any_unclaimed;
   cam_entry_t                                seed;
 
@@ -232,14 +234,14 @@ module fv_cam_bank (
   // PARALLEL COMPARE
   // The pixel's own position has no mask bit, so a second hit of the seed's pixel and offset is
   // left unclaimed and seeds a record of its own.
-  logic [CAM_ENTRIES-1:0]             match;
-  logic [CAM_ENTRIES-1:0][MASK_W-1:0] position;
-  logic [CAM_ENTRIES-1:0]             parity_fail;
-  logic [CAM_ENTRIES-1:0]             entry_bad;
+  logic [ENTRIES-1:0]             match;
+  logic [ENTRIES-1:0][MASK_W-1:0] position;
+  logic [ENTRIES-1:0]             parity_fail;
+  logic [ENTRIES-1:0]             entry_bad;
   logic                               seed_parity_fail;
 
   always_comb begin
-    for (int i = 0; i < CAM_ENTRIES; i++) begin
+    for (int i = 0; i < ENTRIES; i++) begin
       logic [COLUMN_W:0] column_step;
       logic [ROW_W:0] row_step;
       logic column_before;
@@ -302,7 +304,7 @@ module fv_cam_bank (
     gather.bad         = '0;
     gather.parity      = '0;
     for (int k = 0; k < MASK_W; k++) begin
-      for (int i = 0; i < CAM_ENTRIES; i++) begin
+      for (int i = 0; i < ENTRIES; i++) begin
         logic member;
         member = match[i] && position[i][k];
         gather.present[k] = gather.present[k] | member;
@@ -443,7 +445,7 @@ module fv_cam_bank (
   );
 
   fv_tmr_reg #(
-      .WIDTH      (CAM_ENTRIES),
+      .WIDTH      (ENTRIES),
       .RESET_VALUE('1)
   ) u_claimed (
       .i_clk     (i_clk),
@@ -498,7 +500,7 @@ module fv_cam_bank (
 
   a_insert_not_full :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      (i_insert && !i_clear) |-> (count_r != CAM_COUNT_W'(CAM_ENTRIES)));
+      (i_insert && !i_clear) |-> (count_r != CAM_COUNT_W'(ENTRIES)));
 
   a_insert_not_looping :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (i_insert && !i_clear) |-> !looping);
@@ -508,7 +510,7 @@ module fv_cam_bank (
       i_start |-> (!i_insert && !i_clear && !looping));
 
   a_count_in_range :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) count_r <= CAM_COUNT_W'(CAM_ENTRIES));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) count_r <= CAM_COUNT_W'(ENTRIES));
 
   a_unclaimed_occupied :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (unclaimed & ~occupied) == '0);
