@@ -1,7 +1,11 @@
 // Bank allocation of the clusterer: tap loading, look-ahead loading from the store and bank tags.
 module fv_bank_allocator
   import fv_cluster_pkg::*;
-(
+#(
+    parameter int BANKS       = CAM_BANKS,
+    parameter int ENTRIES     = CAM_ENTRIES,
+    parameter int QUEUE_DEPTH = BOUNDARY_DEPTH
+) (
     input  logic                                     i_clk,
     // The voted reset is read by the assertions only.
     // verilator lint_off UNUSEDSIGNAL
@@ -22,8 +26,8 @@ module fv_bank_allocator
     output logic                                     o_grant_error,
     input  logic                                     i_position_valid,
     input  logic            [      STORE_ADDR_W-1:0] i_position,
-    input  logic            [         CAM_BANKS-1:0] i_free,
-    input  logic            [         CAM_BANKS-1:0] i_start,
+    input  logic            [             BANKS-1:0] i_free,
+    input  logic            [             BANKS-1:0] i_start,
     input  logic                                     i_reader_idle,
     input  logic                                     i_head_valid,
     // store reads of the look-ahead loader
@@ -38,17 +42,16 @@ module fv_bank_allocator
     output logic                                     o_abort,
     output logic                                     o_busy,
     // bank commands, one cycle after the decision
-    output logic            [         CAM_BANKS-1:0] o_insert,
-    output corrected_hit_t  [         CAM_BANKS-1:0] o_insert_hit,
-    output logic            [         CAM_BANKS-1:0] o_start,
-    output logic            [         CAM_BANKS-1:0] o_clear,
+    output logic            [             BANKS-1:0] o_insert,
+    output corrected_hit_t  [             BANKS-1:0] o_insert_hit,
+    output logic            [             BANKS-1:0] o_start,
+    output logic            [             BANKS-1:0] o_clear,
     output logic                                     o_mismatch
 );
 
   localparam int EVICT_HITS = 16;  // the tap takes a waiting bank only from an event this small
-  localparam int QUEUE_DEPTH = BOUNDARY_DEPTH;
-  localparam int QUEUE_ADDR_W = BOUNDARY_PTR_W - 1;
-  localparam int QUEUE_PTR_W = BOUNDARY_PTR_W;
+  localparam int QUEUE_ADDR_W = $clog2(QUEUE_DEPTH);
+  localparam int QUEUE_PTR_W = QUEUE_ADDR_W + 1;
 
   typedef enum logic [2:0] {
     BANK_FREE          = 3'd0,
@@ -71,7 +74,7 @@ module fv_bank_allocator
     logic                    cluster;        // the open event is in cluster mode
     logic                    has_bank;
     logic [CAM_BANK_W-1:0]   bank;
-    logic [CAM_COUNT_W-1:0]  hits;           // hits of the open event, up to CAM_ENTRIES
+    logic [CAM_COUNT_W-1:0]  hits;           // hits of the open event, up to ENTRIES
     logic                    overfull;
     logic [STORE_ADDR_W-1:0] write_address;  // follows the store's write pointer
     logic [STORE_ADDR_W-1:0] event_start;
@@ -88,9 +91,9 @@ module fv_bank_allocator
   typedef struct packed {
     tap_t                   tap;
     fetch_t                 fetch;
-    logic [CAM_BANKS-1:0]   insert;
-    logic [CAM_BANKS-1:0]   start;
-    logic [CAM_BANKS-1:0]   clear;
+    logic [    BANKS-1:0]   insert;
+    logic [    BANKS-1:0]   start;
+    logic [    BANKS-1:0]   clear;
     logic [QUEUE_PTR_W-1:0] queue_write;
     logic [QUEUE_PTR_W-1:0] queue_read;
     logic [QUEUE_PTR_W-1:0] queue_scan;   // next entry for the look-ahead loader
@@ -119,8 +122,8 @@ module fv_bank_allocator
 
   // Bank order and reader distance, worked out from each cycle's state for the next cycle
   typedef struct packed {
-    logic [CAM_BANKS-1:0]                behind;  // tag behind the reader
-    logic [CAM_BANKS-1:0][CAM_BANKS-1:0] order;   // [a][b]: bank a is evicted ahead of bank b
+    logic [    BANKS-1:0]                behind;  // tag behind the reader
+    logic [    BANKS-1:0][    BANKS-1:0] order;   // [a][b]: bank a is evicted ahead of bank b
   } view_t;
 
   localparam tap_t TAP_RESET = '{
@@ -163,10 +166,10 @@ module fv_bank_allocator
   logic                     ahead_mismatch;
   view_t                    view_nxt;
   logic                     view_mismatch;
-  bank_t    [CAM_BANKS-1:0] bank_r;
-  bank_t    [CAM_BANKS-1:0] bank_nxt;
+  bank_t    [    BANKS-1:0] bank_r;
+  bank_t    [    BANKS-1:0] bank_nxt;
   logic                     control_mismatch;
-  logic     [CAM_BANKS-1:0] bank_mismatch;
+  logic     [    BANKS-1:0] bank_mismatch;
   tap_t                     tap;
   fetch_t                   fetch;
 
@@ -174,10 +177,10 @@ module fv_bank_allocator
   assign fetch = control_r.fetch;
 
   // Lowest bank of a set
-  function automatic pick_t pick_lowest(input logic [CAM_BANKS-1:0] set);
+  function automatic pick_t pick_lowest(input logic [BANKS-1:0] set);
     pick_t pick;
     pick = '0;
-    for (int b = CAM_BANKS - 1; b >= 0; b--) begin
+    for (int b = BANKS - 1; b >= 0; b--) begin
       if (set[b]) begin
         pick = '{valid: 1'b1, bank: CAM_BANK_W'(b)};
       end
@@ -186,11 +189,11 @@ module fv_bank_allocator
   endfunction
 
   // Evict the bank of the set that goes ahead of every other member
-  function automatic pick_t pick_victim(input logic [CAM_BANKS-1:0] set,
-                                        input logic [CAM_BANKS-1:0][CAM_BANKS-1:0] order);
+  function automatic pick_t pick_victim(input logic [BANKS-1:0] set,
+                                        input logic [BANKS-1:0][BANKS-1:0] order);
     pick_t pick;
     pick = '0;
-    for (int b = CAM_BANKS - 1; b >= 0; b--) begin
+    for (int b = BANKS - 1; b >= 0; b--) begin
       if (set[b] && ((~set | order[b]) == '1)) begin
         pick = '{valid: 1'b1, bank: CAM_BANK_W'(b)};
       end
@@ -263,7 +266,7 @@ module fv_bank_allocator
       ahead_nxt[k].start = queue_scanned[k].start;
       ahead_nxt[k].hits = queue_scanned[k].hits;
       ahead_nxt[k].unusable = queue_scanned[k].skip || (queue_scanned[k].hits == '0)
-          || (queue_scanned[k].hits > CAM_COUNT_W'(CAM_ENTRIES));
+          || (queue_scanned[k].hits > CAM_COUNT_W'(ENTRIES));
     end
     ahead_nxt[0].valid = scan_valid;
     ahead_nxt[1].valid = scan_valid && (scan_next != control_r.queue_write);
@@ -287,8 +290,8 @@ module fv_bank_allocator
 
   always_comb begin
     for (int k = 0; k < 2; k++) begin
-      logic [CAM_BANKS-1:0] holds;  // a bank holds or loads the entry's event
-      for (int b = 0; b < CAM_BANKS; b++) begin
+      logic [    BANKS-1:0] holds;  // a bank holds or loads the entry's event
+      for (int b = 0; b < BANKS; b++) begin
         holds[b] = (bank_r[b].state != BANK_FREE) && (bank_r[b].state != BANK_TAP_LOADING)
             && (bank_r[b].tag == ahead_r[k].start) && (bank_r[b].hits == ahead_r[k].hits);
       end
@@ -312,16 +315,16 @@ module fv_bank_allocator
   // A waiting bank has kept its tag and count since the cycle before, so the view of that cycle
   // holds for it, except that a move of the reader shows one cycle late.
   always_comb begin
-    logic [CAM_BANKS-1:0][ CAM_COUNT_W-1:0] rank_hits;
-    logic [CAM_BANKS-1:0][STORE_ADDR_W-1:0] age;
-    for (int b = 0; b < CAM_BANKS; b++) begin
+    logic [    BANKS-1:0][ CAM_COUNT_W-1:0] rank_hits;
+    logic [    BANKS-1:0][STORE_ADDR_W-1:0] age;
+    for (int b = 0; b < BANKS; b++) begin
       rank_hits[b] = (bank_r[b].state == BANK_TAP_LOADING) ? tap.hits : bank_r[b].hits;
       age[b] = tap.write_address - bank_r[b].tag;
       view_nxt.behind[b] = i_position_valid &&
           behind_reader(bank_r[b].tag, i_position, tap.write_address);
     end
-    for (int a = 0; a < CAM_BANKS; a++) begin
-      for (int b = 0; b < CAM_BANKS; b++) begin
+    for (int a = 0; a < BANKS; a++) begin
+      for (int b = 0; b < BANKS; b++) begin
         if (a == b) begin
           view_nxt.order[a][b] = 1'b1;
         end else if (rank_hits[a] != rank_hits[b]) begin
@@ -346,19 +349,19 @@ module fv_bank_allocator
   );
 
   // BANK SETS
-  logic  [CAM_BANKS-1:0] free;
-  logic  [CAM_BANKS-1:0] waiting;  // loaded, not yet clustering
-  logic  [CAM_BANKS-1:0] stale;  // waiting for an event the reader has passed
-  logic  [CAM_BANKS-1:0] available;  // free, or freed as stale in this cycle
-  logic  [CAM_BANKS-1:0] match;  // holds the reader's event
-  logic  [CAM_BANKS-1:0] pending;  // is loading the reader's event
+  logic  [    BANKS-1:0] free;
+  logic  [    BANKS-1:0] waiting;  // loaded, not yet clustering
+  logic  [    BANKS-1:0] stale;  // waiting for an event the reader has passed
+  logic  [    BANKS-1:0] available;  // free, or freed as stale in this cycle
+  logic  [    BANKS-1:0] match;  // holds the reader's event
+  logic  [    BANKS-1:0] pending;  // is loading the reader's event
   logic                  demand;
   logic                  head_stale;
   logic                  flush;
   pick_t                 grant;
 
   always_comb begin
-    for (int b = 0; b < CAM_BANKS; b++) begin
+    for (int b = 0; b < BANKS; b++) begin
       logic same_event;
       free[b] = (bank_r[b].state == BANK_FREE);
       waiting[b] = (bank_r[b].state == BANK_TAP_LOADED) || (bank_r[b].state == BANK_STORE_LOADED);
@@ -388,7 +391,7 @@ module fv_bank_allocator
 
   always_comb begin
     error_slots = '1;
-    for (int b = 0; b < CAM_BANKS; b++) begin
+    for (int b = 0; b < BANKS; b++) begin
       error_slots[b] = bank_r[b].error;
     end
   end
@@ -396,9 +399,9 @@ module fv_bank_allocator
   assign o_grant_error = error_slots[grant.bank];
 
   // LOADERS
-  logic           [CAM_BANKS-1:0] insert;
-  logic           [CAM_BANKS-1:0] clear;
-  logic           [CAM_BANKS-1:0] from_tap;
+  logic           [    BANKS-1:0] insert;
+  logic           [    BANKS-1:0] clear;
+  logic           [    BANKS-1:0] from_tap;
   logic                           abort;
   logic                           tap_lost;  // the tap's bank goes to the reader's event
   logic                           rewind;  // a committed event lost its bank
@@ -410,11 +413,11 @@ module fv_bank_allocator
   pick_t                          fetch_victim;
   pick_t                          tap_pick;
   pick_t                          tap_victim;
-  logic           [CAM_BANKS-1:0] fetch_taken;
-  logic           [CAM_BANKS-1:0] demand_taken;  // bank taken for the reader's event
-  logic           [CAM_BANKS-1:0] tap_candidates;
+  logic           [    BANKS-1:0] fetch_taken;
+  logic           [    BANKS-1:0] demand_taken;  // bank taken for the reader's event
+  logic           [    BANKS-1:0] tap_candidates;
   logic                           ahead_wants;  // the look-ahead loader may take a free bank
-  logic           [CAM_BANKS-1:0] ahead_reserved;
+  logic           [    BANKS-1:0] ahead_reserved;
   corrected_hit_t                 response_hit;
 
   assign response_hit = i_response.data.body[$bits(corrected_hit_t)-1:0];
@@ -464,7 +467,7 @@ module fv_bank_allocator
     if (grant.valid) begin
       tap_candidates[grant.bank] = 1'b0;
     end
-    for (int b = 0; b < CAM_BANKS; b++) begin
+    for (int b = 0; b < BANKS; b++) begin
       if (bank_r[b].hits > CAM_COUNT_W'(EVICT_HITS)) begin
         tap_candidates[b] = 1'b0;
       end
@@ -495,7 +498,7 @@ module fv_bank_allocator
     tap_bank   = '0;
 
     // stale banks
-    for (int b = 0; b < CAM_BANKS; b++) begin
+    for (int b = 0; b < BANKS; b++) begin
       if (stale[b]) begin
         bank_nxt[b].state = BANK_FREE;
         clear[b] = 1'b1;
@@ -591,7 +594,7 @@ module fv_bank_allocator
         ITEM_HIT: begin
           tap_nxt.write_address = tap.write_address + 1'b1;
           if (tap.open && tap.cluster) begin
-            if (tap.hits == CAM_COUNT_W'(CAM_ENTRIES)) begin
+            if (tap.hits == CAM_COUNT_W'(ENTRIES)) begin
               tap_nxt.overfull = 1'b1;
               tap_nxt.has_bank = 1'b0;
               if (tap.has_bank && !tap_lost) begin
@@ -649,7 +652,7 @@ module fv_bank_allocator
     end
 
     // READER
-    for (int b = 0; b < CAM_BANKS; b++) begin
+    for (int b = 0; b < BANKS; b++) begin
       if (i_free[b]) begin
         bank_nxt[b].state = BANK_FREE;
         clear[b] = 1'b1;
@@ -711,7 +714,7 @@ module fv_bank_allocator
       .o_mismatch(control_mismatch)
   );
 
-  for (genvar b = 0; b < CAM_BANKS; b++) begin : g_bank
+  for (genvar b = 0; b < BANKS; b++) begin : g_bank
     fv_tmr_reg #(
         .WIDTH      ($bits(bank_t)),
         .RESET_VALUE(BANK_RESET)
@@ -725,10 +728,10 @@ module fv_bank_allocator
   end
 
   // BANK INPUT REGISTERS
-  corrected_hit_t [CAM_BANKS-1:0] insert_hit_r;
+  corrected_hit_t [    BANKS-1:0] insert_hit_r;
 
   always_ff @(posedge i_clk) begin
-    for (int b = 0; b < CAM_BANKS; b++) begin
+    for (int b = 0; b < BANKS; b++) begin
       if (from_tap[b]) begin
         insert_hit_r[b] <= i_tap_hit;
       end else if (insert[b]) begin
@@ -750,17 +753,17 @@ module fv_bank_allocator
 
   // ASSERTIONS
 `ifndef SYNTHESIS
-  logic [CAM_BANKS-1:0] tap_loading;
+  logic [    BANKS-1:0] tap_loading;
 
   always_comb begin
-    for (int b = 0; b < CAM_BANKS; b++) begin
+    for (int b = 0; b < BANKS; b++) begin
       tap_loading[b] = (bank_r[b].state == BANK_TAP_LOADING);
     end
   end
 
   // One bank per event: a loaded or loading bank never shares its event with another one
-  for (genvar a = 0; a < CAM_BANKS; a++) begin : g_pair_check
-    for (genvar b = a + 1; b < CAM_BANKS; b++) begin : g_other
+  for (genvar a = 0; a < BANKS; a++) begin : g_pair_check
+    for (genvar b = a + 1; b < BANKS; b++) begin : g_other
       a_one_bank_per_event :
       assert property (@(posedge i_clk) disable iff (!i_rst_n)
           !((bank_r[a].state inside {BANK_TAP_LOADED, BANK_STORE_LOADING, BANK_STORE_LOADED})
@@ -769,7 +772,7 @@ module fv_bank_allocator
     end
   end
 
-  for (genvar b = 0; b < CAM_BANKS; b++) begin : g_bank_check
+  for (genvar b = 0; b < BANKS; b++) begin : g_bank_check
     a_state_legal :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
         bank_r[b].state inside {BANK_FREE, BANK_TAP_LOADING, BANK_TAP_LOADED, BANK_STORE_LOADING,
@@ -790,7 +793,7 @@ module fv_bank_allocator
 
     a_hits_in_range :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        bank_r[b].hits <= CAM_COUNT_W'(CAM_ENTRIES));
+        bank_r[b].hits <= CAM_COUNT_W'(ENTRIES));
   end
 
   a_tap_bank_loading :
