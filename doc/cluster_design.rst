@@ -219,6 +219,11 @@ compares itself with the seed in parallel, and the matches are claimed. The pari
 claimed entry is checked. At the end of the event, the number of seeds plus mask bits must equal
 the load count.
 
+A start claims every occupied entry exactly once. With ``n`` occupied entries, ``o_done`` is high
+at the latest ``2n + 3`` cycles after the start cycle (259 cycles for a full bank), plus one cycle
+for each cycle in which a record waits with ``i_record_ready`` low. Each seed takes a select and a
+claim cycle, and the final select and the drain take one cycle each.
+
 Framer
 ------
 
