@@ -5,10 +5,13 @@ Formal proofs
 ``N passed, N failed``. Yosys takes only immediate assertions, so each folder holds a wrapper
 around the unit with the helper registers its properties need (counters, shadow copies, a watched
 item). The RTL is read with ``SYNTHESIS`` defined, which leaves its own assertions out, and each
-proof checks that it elaborated exactly the assertions it was written with. All proofs are
-unbounded (k-induction with the smtbmc engine and Yices) at the package sizes. A cover task next to
-each proof must reach the watched and bounding cases, so no proof passes vacuously. A failing,
-undecided or timed-out proof fails the target.
+proof checks that it elaborated exactly the assertions it was written with. The readout chip's
+proofs run at the package sizes, and the cluster engine's at the small sizes in the table, which
+the units take as parameters with the package values as defaults. Every proof but allocator is
+unbounded (k-induction with the smtbmc engine and Yices). The allocator proof is bounded: it checks
+every trace of up to 16 cycles from reset, with Bitwuzla, and is no proof beyond that depth. A
+cover task next to each proof must reach the watched and bounding cases, so no proof passes
+vacuously. A failing, undecided or timed-out proof fails the target.
 
 =============  ==========================================================  =============  =========
 Proof          Property                                                    Size           Induction
@@ -38,6 +41,15 @@ trigger_order  Entries are formed from the accepted triggers one after     32 en
                records included.
 secded         The SECDED pair returns a clean 64-bit codeword unchanged   64 data bits   1
                and unflagged.
+cam_bank       After a start every occupied entry is claimed exactly       8 entries      4
+               once, as a seed or as a match, and no other entry is
+               claimed. The loop ends with ``o_done`` within ``2n + 2``
+               loop cycles of ``n`` occupied entries, not counting
+               cycles in which a record waits with ready low.
+allocator      No two banks hold or load one event (equal tag and hit      2 banks of 2   16 cycles
+               count). A held claim is granted within ``hits + 5``         entries, 4     from reset
+               cycles, not counting cycles in which a load's read waits    queue entries  (bounded)
+               for the port, for any sequence of event sizes.
 =============  ==========================================================  =============  =========
 
 Together the two trigger_order tasks give the order of frames. Entries cover the triggers in
@@ -64,6 +76,31 @@ reset. Inputs not named here are free.
   trigger in the same cycle. A record counts at most 4,095 triggers, where its counts saturate.
   Triggers that a record counts after a second EC0 are flagged by design, so their L1IDs are not
   checked.
+* In the cam_bank proof the hits and ``i_record_ready`` are free. Inserts come only below the full
+  count and outside the loop, a start comes alone and outside the loop, and a clear may come at any
+  time, as the bank's own assertions require.
+* The allocator proof keeps an event list of four entries and a reader around the allocator. Tap
+  items are framed by a start and an end or discard item, and a start comes only while the list
+  has room. Each end item commits its event to the list. The reader takes the events in list
+  order, claims a cluster-mode event of 1 to 2 hits when it chooses and holds the claim until the
+  grant, which starts the bank. It frees the bank and pops the event when it chooses, and pops
+  other events without a claim (the single-hit path). Its position is the head event's start, or
+  the end of the last event once the list is empty. The store port takes a read when it chooses,
+  and answers it three cycles later with free data, and an abort drops the answers in flight.
+* The grant bound assumes that the reader claims only a committed event and holds the claim until
+  the grant. The reader's own reads, which the output paces, take the store port first, so cycles
+  in which a load's read waits for the port are left out of the count. Every claim is then granted
+  as long as the port takes the loader's reads eventually, whatever the output's ready does. The
+  bound counts from the first cycle of the claim, and a claim that needs a full load waits for its
+  hits, the read latency and one cycle each for the decision and the loaded state. At the package
+  size this is 133 cycles.
+* Two banks keep the eviction cases within the depth: the cover task reaches a claim whose bank
+  was taken by a later event at cycle 14. The choice of a victim among three banks, and event sizes
+  such as 2, 1, 1, 2 (the 128, 1, 1, 128 pattern at two entries), need longer traces, so only the
+  simulation twins check them.
+* The allocator proof uses a one-copy model of the triplicated register. This is sound without
+  upsets because the tmr_reg proof shows that the copies agree and hold the written value whenever
+  their resets agree, as they do here.
 * The trigger_order proofs use a clean model of the SECDED pair (constant code, data passed
   through). This is sound without upsets because every word enters the trigger FIFO through the
   encoder, and the secded proof shows that the real decoder returns such a word unchanged.
@@ -84,6 +121,9 @@ Bind module                 Bound into              Testbench         Proof
 ``fv_quadrant_engine_sva``  ``fv_quadrant_engine``  ``tb_matcher``    credits
 ``fv_event_fifo_sva``       ``fv_event_fifo``       ``tb_builder``    credits
 ``fv_trigger_matcher_sva``  ``fv_trigger_matcher``  ``tb_matcher``    trigger_order
+``fv_cam_bank_sva``         ``fv_cam_bank``         ``tb_cam_bank``,  cam_bank
+                                                    ``tb_clusterer``
+``fv_bank_allocator_sva``   ``fv_bank_allocator``   ``tb_clusterer``  allocator
 ==========================  ======================  ================  =============
 
 The twins check every address, word and trigger where the proofs watch one. The engine twin counts
@@ -91,3 +131,6 @@ the words it has sent and not had back, because the event FIFO is not in the mat
 The trigger twin keeps the accepted L1IDs in a queue and takes the FIFO as empty from its
 pointers, because the head shows a new entry a cycle after its write. After an uncorrectable entry,
 which leaves as one flagged frame, it resumes at the next empty FIFO.
+
+The allocator's own assertion ``a_one_bank_per_event`` is the twin of the bank property, so the
+allocator twin holds only the grant bound, at the package size of 128 entries.
