@@ -9,9 +9,10 @@ proof checks that it elaborated exactly the assertions it was written with. The 
 proofs run at the package sizes, and the cluster engine's at the small sizes in the table, which
 the units take as parameters with the package values as defaults. Every proof but allocator is
 unbounded (k-induction with the smtbmc engine and Yices). The allocator proof is bounded: it checks
-every trace of up to 16 cycles from reset, with Bitwuzla, and is no proof beyond that depth. A
-cover task next to each proof must reach the watched and bounding cases, so no proof passes
-vacuously. A failing, undecided or timed-out proof fails the target.
+every trace of up to 16 cycles from reset at two banks and of up to 13 cycles at three banks, with
+Bitwuzla, and is no proof beyond those depths. A cover task next to each proof must reach the
+watched and bounding cases, so no proof passes vacuously. A failing, undecided or timed-out proof
+fails the target.
 
 =============  ==========================================================  =============  =========
 Proof          Property                                                    Size           Induction
@@ -50,6 +51,9 @@ allocator      No two banks hold or load one event (equal tag and hit      2 ban
                count). A held claim is granted within ``hits + 5``         entries, 4     from reset
                cycles, not counting cycles in which a load's read waits    queue entries  (bounded)
                for the port, for any sequence of event sizes.
+allocator      The same properties with three banks.                       3 banks of 2   13 cycles
+(three)                                                                    entries, 4     from reset
+                                                                           queue entries  (bounded)
 =============  ==========================================================  =============  =========
 
 Together the two trigger_order tasks give the order of frames. Entries cover the triggers in
@@ -95,9 +99,11 @@ reset. Inputs not named here are free.
   hits, the read latency and one cycle each for the decision and the loaded state. At the package
   size this is 133 cycles.
 * Two banks keep the eviction cases within the depth: the cover task reaches a claim whose bank
-  was taken by a later event at cycle 14. The choice of a victim among three banks, and event sizes
-  such as 2, 1, 1, 2 (the 128, 1, 1, 128 pattern at two entries), need longer traces, so only the
-  simulation twins check them.
+  was taken by a later event, and which is granted after a full load, at cycle 14. With three
+  banks the cover task reaches the eviction of one of three waiting banks at cycle 11, but such a
+  claim only at cycle 18, beyond the depth, so the three-bank task leaves that cover out. Event
+  sizes such as 2, 1, 1, 2 (the 128, 1, 1, 128 pattern at two entries) need longer traces, so only
+  the simulation twins check them.
 * The allocator proof uses a one-copy model of the triplicated register. This is sound without
   upsets because the tmr_reg proof shows that the copies agree and hold the written value whenever
   their resets agree, as they do here.

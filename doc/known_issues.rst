@@ -145,10 +145,10 @@ The entries below are those of the cluster engine. Its top-level suite lists its
 * An event-list entry with a double-bit upset is lost. It gives one frame with a zero header and
   the internal-error flag, and where it was a dropped run the frames of its other L1IDs are lost.
 * The allocator proof is bounded. It checks every trace of up to 16 cycles from reset at two banks
-  of two entries, which holds the eviction of a waiting bank and its reload on demand. The choice
-  of a victim among three banks and longer patterns of event sizes are checked only in simulation,
-  where the twin of the grant bound runs through the clusterer testbench's mixes (128, 1, 1, 128
-  repeated among them).
+  of two entries, which holds the eviction of a waiting bank and its reload on demand, and of up
+  to 13 cycles at three banks, which holds an eviction but no reload. Longer patterns of event
+  sizes are checked only in simulation, where the twin of the grant bound runs through the
+  clusterer testbench's mixes (128, 1, 1, 128 repeated among them).
 * After a long stop of the output, one-hit frames waiting behind 128-hit events that hold two
   banks go through one bank at about 15 cycles per frame instead of about 9 until those events are
   reached. This slows only the catch-up after a stop.

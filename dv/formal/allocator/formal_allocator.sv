@@ -2,7 +2,10 @@
 module formal_allocator
   import fv_pkg::*;
   import fv_cluster_pkg::*;
-(
+#(
+    parameter int BANKS       = 2,
+    parameter bit COVER_BOUND = 1'b1  // the bound case lies beyond the depth with three banks
+) (
     input logic                  i_clk,
     input logic                  i_rst_n,
     input logic                  i_tap_valid,
@@ -17,7 +20,6 @@ module formal_allocator
     input store_data_t           i_response_data
 );
 
-  localparam int BANKS = 2;
   localparam int ENTRIES = 2;
   localparam int QUEUE_DEPTH = 4;
   localparam int LIST_DEPTH = 4;
@@ -315,8 +317,16 @@ module formal_allocator
   // REACHED CASES
   always_comb begin
     if (started_r && i_rst_n) begin
-      cover (claim && grant && (wait_r == grant_bound - 1'b1));
       cover (holds == '1);
+      cover ((holds == '1) && u_dut.rewind);
+    end
+  end
+
+  if (COVER_BOUND) begin : g_cover_bound
+    always_comb begin
+      if (started_r && i_rst_n) begin
+        cover (claim && grant && (wait_r == grant_bound - 1'b1));
+      end
     end
   end
 
