@@ -139,4 +139,4 @@ pointers, because the head shows a new entry a cycle after its write. After an u
 which leaves as one flagged frame, it resumes at the next empty FIFO.
 
 The allocator's own assertion ``a_one_bank_per_event`` is the twin of the bank property, so the
-allocator twin holds only the grant bound, at the package size of 128 entries.
+allocator twin holds only the grant bound, ``hits + 5`` cycles at the package size as in the proof.

@@ -2,18 +2,18 @@
 module fv_bank_allocator_sva #(
     parameter int ENTRIES = fv_cluster_pkg::CAM_ENTRIES
 ) (
-    input logic i_clk,
-    input logic i_rst_n,
-    input logic i_claim,
-    input logic o_grant,
-    input logic o_read_valid,
-    input logic i_read_taken
+    input logic                                   i_clk,
+    input logic                                   i_rst_n,
+    input logic                                   i_claim,
+    input logic [fv_cluster_pkg::CAM_COUNT_W-1:0] i_claim_hits,
+    input logic                                   o_grant,
+    input logic                                   o_read_valid,
+    input logic                                   i_read_taken
 );
 
   import fv_cluster_pkg::*;
 
-  localparam int GRANT_BOUND = ENTRIES + STORE_READ_LATENCY + 2;
-  localparam int WAIT_W = $clog2(GRANT_BOUND + 1);
+  localparam int WAIT_W = $clog2(ENTRIES + STORE_READ_LATENCY + 3);
 
   default clocking @(posedge i_clk);
   endclocking
@@ -23,6 +23,9 @@ module fv_bank_allocator_sva #(
   // CLAIM WAIT
   // Cycles in which a load's read waits for the port are not counted.
   logic [WAIT_W-1:0] wait_r;
+  logic [WAIT_W-1:0] grant_bound;
+
+  assign grant_bound = WAIT_W'(i_claim_hits) + WAIT_W'(STORE_READ_LATENCY + 2);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || !i_claim || o_grant) begin
@@ -34,7 +37,7 @@ module fv_bank_allocator_sva #(
 
   // GRANT PROPERTY
   p_grant_bound :
-  assert property (i_claim |-> (wait_r < WAIT_W'(GRANT_BOUND)));
+  assert property (i_claim |-> (wait_r < grant_bound));
 
 endmodule
 
@@ -44,6 +47,7 @@ bind fv_bank_allocator fv_bank_allocator_sva #(
     .i_clk       (i_clk),
     .i_rst_n     (i_rst_n),
     .i_claim     (i_claim),
+    .i_claim_hits(i_claim_hits),
     .o_grant     (o_grant),
     .o_read_valid(o_read_valid),
     .i_read_taken(i_read_taken)
