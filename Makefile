@@ -186,8 +186,8 @@ UNIT_COVERAGE_FLAGS = $(if $(UNIT_COVERAGE),$(COVERAGE_FLAGS) -f $(COVERAGE_LIST
 $(BUILD)/unit/%/verilator.result: $(RERUN) $(UNIT_DEPENDS)
 	@mkdir -p $(@D)
 	@rm -f $(@D)/coverage.dat
-	@if $(VERILATOR) $(VERILATOR_TB_FLAGS) $(UNIT_COVERAGE_FLAGS) --Mdir $(@D)/verilator \
-	    -f dv/unit/$*.f --top-module $(notdir $*) -o $(notdir $*) \
+	@if $(VERILATOR) $(VERILATOR_TB_FLAGS) --Mdir $(@D)/verilator -f dv/unit/$*.f \
+	    $(UNIT_COVERAGE_FLAGS) --top-module $(notdir $*) -o $(notdir $*) \
 	    > $(@D)/verilator_build.log 2>&1; then \
 	  $(call record_run,$* verilator,$(@D)/verilator/$(notdir $*) \
 	    $(if $(UNIT_COVERAGE),+verilator+coverage+file+$(@D)/coverage.dat),verilator_run); \
