@@ -16,6 +16,10 @@ COVERAGE_TOP_DIR := $(COVERAGE_BUILD)/top
 COVERAGE_TOP_BINARY := $(COVERAGE_TOP_DIR)/Vfv_roc_top
 COVERAGE_TOP_DATA := $(COVERAGE_TOP_DIR)/data
 
+# Top-level runs and the folders of their data files. Each top adds its own.
+COVERAGE_TOP_RESULTS := $(COVERAGE_TOP_DIR)/result
+COVERAGE_TOP_DATA_DIRS := $(COVERAGE_TOP_DATA)
+
 # UNIT RUNS
 # Built and run as make test does, with the coverage options and the bind modules added. A run
 # that stops on an error writes no data. The unit builds run at a lower priority, because the
@@ -56,20 +60,22 @@ $(COVERAGE_TOP_DIR)/result: FORCE
 	  echo "BUILD top-level suite coverage (see $(@D)/build.log)" > $@; \
 	fi
 
+include dv/coverage/cluster_coverage.mk
+
 # MERGE AND REPORT
-# Every run is merged, then the report keeps the files of the synthesis list and applies the
-# exclusions. A run that left no result line is reported as missing.
+# Every run is merged, then the report keeps the files of the synthesis lists, one figure per
+# top, and applies the exclusions. A run that left no result line is reported as missing.
 coverage: tools-present
 	@command -v $(VERILATOR_COVERAGE) > /dev/null || \
 	  { echo "missing tool: $(VERILATOR_COVERAGE)"; exit 1; }
 	@rm -f $(COVERAGE_BUILD)/merged.dat $(COVERAGE_BUILD)/merged.info $(COVERAGE_BUILD)/report.txt
 	@started=$$(date +%s); \
-	$(MAKE) -j $(JOBS) $(COVERAGE_TOP_DIR)/result $(COVERAGE_UNIT_RESULTS) || true; \
-	for result in $(COVERAGE_UNIT_RESULTS) $(COVERAGE_TOP_DIR)/result; do \
+	$(MAKE) -j $(JOBS) $(COVERAGE_TOP_RESULTS) $(COVERAGE_UNIT_RESULTS) || true; \
+	for result in $(COVERAGE_UNIT_RESULTS) $(COVERAGE_TOP_RESULTS); do \
 	  cat $$result 2> /dev/null || echo "MISSING $$result"; \
 	done > $(COVERAGE_BUILD)/runs.txt; \
-	data=$$(ls $(COVERAGE_UNIT_RESULTS:%/result=%/coverage.dat) $(COVERAGE_TOP_DATA)/*.dat \
-	  2> /dev/null || true); \
+	data=$$(ls $(COVERAGE_UNIT_RESULTS:%/result=%/coverage.dat) \
+	  $(addsuffix /*.dat,$(COVERAGE_TOP_DATA_DIRS)) 2> /dev/null || true); \
 	if [ -n "$$data" ]; then \
 	  $(VERILATOR_COVERAGE) --write $(COVERAGE_BUILD)/merged.dat $$data > /dev/null; \
 	  $(VERILATOR_COVERAGE) --write-info $(COVERAGE_BUILD)/merged.info \
@@ -78,7 +84,8 @@ coverage: tools-present
 	status=0; \
 	$(PYTHON) dv/coverage/report.py --data $(COVERAGE_BUILD)/merged.dat \
 	  --info $(COVERAGE_BUILD)/merged.info --exclusions $(COVERAGE_EXCLUSIONS) \
-	  --sources rtl/fv_roc.f --covers $(COVERAGE_LIST) --runs $(COVERAGE_BUILD)/runs.txt --target $(COVERAGE_TARGET) \
+	  --sources fv_roc_top=rtl/fv_roc.f --sources fv_cluster_top=rtl/fv_cluster.f \
+	  --covers $(COVERAGE_LIST) --runs $(COVERAGE_BUILD)/runs.txt --target $(COVERAGE_TARGET) \
 	  --seconds $$(( $$(date +%s) - started )) > $(COVERAGE_BUILD)/report.txt || status=$$?; \
 	cat $(COVERAGE_BUILD)/report.txt; \
 	exit $$status

@@ -27,10 +27,14 @@ def read_sources(path):
 
 
 # EXCLUSIONS
-# One rule a line: file pattern | block TEXT, function NAME or line TEXT | reason. A block runs
-# from the line holding TEXT to its matching `endif, a function from its declaration to its
-# endfunction. A line rule takes every line holding TEXT. File patterns are matched with fnmatch,
-# whose * also matches folders.
+# One rule a line: file pattern | block TEXT, function NAME, statement TEXT or line TEXT | reason.
+# A block runs from the line holding TEXT to its matching `endif, a function from its declaration
+# to its endfunction, a statement from the line holding TEXT to the end that closes the first
+# begin on or after that line. A line rule takes every line holding TEXT. File patterns are
+# matched with fnmatch, whose * also matches folders.
+WORD = re.compile(r"\b(begin|end)\b")
+
+
 def read_exclusions(path, sources):
     excluded = defaultdict(set)
     rules = []
@@ -42,7 +46,7 @@ def read_exclusions(path, sources):
             raise Failure(f"{path}:{number}: expected 'files | kind TEXT | reason'")
         pattern, what, reason = fields
         kind, _, text = what.partition(" ")
-        if kind not in ("block", "function", "line") or not text:
+        if kind not in ("block", "function", "statement", "line") or not text:
             raise Failure(f"{path}:{number}: unknown exclusion '{what}'")
         matched = 0
         for source in sources:
@@ -60,8 +64,17 @@ def read_exclusions(path, sources):
                     excluded[source].add(index + 1)
                     continue
                 depth = 0
+                opened = False
                 for end in range(index, len(lines)):
                     directive = lines[end].strip()
+                    if kind == "statement":
+                        for word in WORD.findall(directive.split("//")[0]):
+                            if opened or word == "begin":
+                                depth += 1 if word == "begin" else -1
+                                opened = True
+                        if opened and depth == 0:
+                            break
+                        continue
                     if kind == "function":
                         if directive.startswith("endfunction"):
                             break
@@ -148,20 +161,24 @@ def modules_of(paths):
     return modules
 
 
-def expected_points(cover_list, sources):
+def expected_points(cover_list, groups):
+    sources = [source for _, files in groups for source in files]
     cover_files = read_sources(cover_list)
     for path in cover_files + sources:
         if not Path(path).exists():
             raise Failure(f"missing {path}")
     covers = modules_of(cover_files)
-    design = modules_of(sources)
+    owner = {}
+    for name, files in groups:
+        for module in modules_of(files):
+            owner.setdefault(module, name)
     binds = [bind for path in cover_files for bind in BIND.findall(stripped(path))]
     if not binds:
         raise Failure(f"no bind in the files of {cover_list}")
-    expected = set()
+    expected = {}
     bound = set()
     for target, module in binds:
-        if target not in design:
+        if target not in owner:
             raise Failure(f"bind target {target} is not a module of the RTL")
         if module not in covers:
             raise Failure(f"bound module {module} is not in {cover_list}")
@@ -169,12 +186,29 @@ def expected_points(cover_list, sources):
         if not labels:
             raise Failure(f"bound module {module} has no cover property")
         bound.add(module)
-        expected.update(f"{module}.{label}" for label in labels)
+        for label in labels:
+            expected.setdefault(f"{module}.{label}", owner[target])
     unbound = sorted(name for name, text in covers.items()
                      if LABEL.search(text) and name not in bound)
     if unbound:
         raise Failure("cover modules never bound: " + ", ".join(unbound))
     return expected
+
+
+# SOURCE GROUPS
+# One group per top, NAME=LIST. A file already in an earlier group is measured there only, so
+# the common units count once, with the top that came first.
+def read_groups(arguments):
+    groups = []
+    seen = set()
+    for argument in arguments:
+        name, _, path = argument.rpartition("=")
+        files = [source for source in read_sources(path) if source not in seen]
+        if not files:
+            raise Failure(f"no files of its own in {path}")
+        seen.update(files)
+        groups.append((name or path, files))
+    return groups
 
 
 def ranges(numbers):
@@ -196,7 +230,7 @@ def main():
     parser.add_argument("--data", required=True)
     parser.add_argument("--info", required=True)
     parser.add_argument("--exclusions", required=True)
-    parser.add_argument("--sources", required=True)
+    parser.add_argument("--sources", action="append", required=True, metavar="[TOP=]LIST")
     parser.add_argument("--covers", required=True)
     parser.add_argument("--runs", required=True)
     parser.add_argument("--target", type=float, required=True)
@@ -217,8 +251,9 @@ def main():
         for path in (arguments.data, arguments.info):
             if not Path(path).exists():
                 raise Failure(f"missing {path}")
-        sources = read_sources(arguments.sources)
-        expected = expected_points(arguments.covers, sources)
+        groups = read_groups(arguments.sources)
+        sources = [source for _, files in groups for source in files]
+        expected = expected_points(arguments.covers, groups)
         excluded, rules = read_exclusions(arguments.exclusions, sources)
         lines = read_info(arguments.info, sources, excluded)
         branches, covers = read_data(arguments.data, sources, excluded)
@@ -226,23 +261,35 @@ def main():
         print(f"coverage: FAIL ({failure})")
         return 1
 
-    line_total = sum(len(counts) for counts in lines.values())
-    line_hit = sum(1 for counts in lines.values() for count in counts.values() if count)
-    branch_total = sum(len(arms) for arms in branches.values())
-    branch_hit = sum(1 for arms in branches.values() for count in arms.values() if count)
-    line_figure = percent(line_hit, line_total)
-    branch_figure = percent(branch_hit, branch_total)
-
-    print(f"\nRTL of {arguments.sources}, {len(sources)} files, "
-          f"{sum(len(numbers) for numbers in excluded.values())} source lines excluded "
-          f"by {len(rules)} rules")
-    print(f"lines     {line_figure:6.2f}% ({line_hit} of {line_total})")
-    print(f"branches  {branch_figure:6.2f}% ({branch_hit} of {branch_total})")
-    print("A branch is one arm of an if, else if, else, case item or ?: operator, the implicit "
-          "else\nof an if without one included, counted once over all instances of its module.")
-    for name, figure in (("lines", line_figure), ("branches", branch_figure)):
-        if figure < arguments.target:
-            problems.append(f"{name} {figure:.2f}% below {arguments.target:g}%")
+    # FIGURES
+    print(f"\n{len(sources)} RTL files, {sum(len(numbers) for numbers in excluded.values())} "
+          f"source lines excluded by {len(rules)} rules")
+    print(f"{'top':16} {'files':>5}  {'lines':>22}  {'branches':>22}  {'cover points':>16}")
+    rows = [(name, files) for name, files in groups]
+    if len(groups) > 1:
+        rows.append(("total", sources))
+    for name, files in rows:
+        line_total = sum(len(lines[source]) for source in files)
+        line_hit = sum(1 for source in files for count in lines[source].values() if count)
+        branch_total = sum(len(branches[source]) for source in files)
+        branch_hit = sum(1 for source in files for count in branches[source].values() if count)
+        points = [point for point, owner in expected.items() if name in (owner, "total")]
+        point_hit = sum(1 for point in points if covers.get(point, 0))
+        line_figure = percent(line_hit, line_total)
+        branch_figure = percent(branch_hit, branch_total)
+        print(f"{name:16} {len(files):5}  {line_figure:6.2f}% ({line_hit:5} of {line_total:5})  "
+              f"{branch_figure:6.2f}% ({branch_hit:5} of {branch_total:5})  "
+              f"{point_hit:5} of {len(points):5}")
+        for kind, figure, total in (("lines", line_figure, line_total),
+                                    ("branches", branch_figure, branch_total)):
+            if total == 0:
+                problems.append(f"{name}: no {kind} in the data")
+            elif figure < arguments.target:
+                problems.append(f"{name}: {kind} {figure:.2f}% below {arguments.target:g}%")
+    print(f"Target {arguments.target:g}% of lines and of branches for each top. A branch is one "
+          "arm of an if,\nelse if, else, case item or ?: operator, the implicit else of an if "
+          "without one included,\ncounted once over all instances of its module. A file of "
+          "several tops counts with the first.")
 
     # HOLES
     print("\nfile                                       lines missed  branches missed  "
@@ -260,7 +307,7 @@ def main():
               f"{len(missed_arms):4} of {len(branches[source]):<5}  {shown}")
 
     # COVER POINTS
-    absent_points = sorted(expected - covers.keys())
+    absent_points = sorted(expected.keys() - covers.keys())
     missed_points = sorted(name for name, count in covers.items() if not count)
     print(f"\ncover points: {len(covers) - len(missed_points)} of {len(covers)} hit, "
           f"{len(expected)} expected from the binds")
