@@ -14,4 +14,11 @@ dv/coverage/fv_quadrant_engine_cover.sv
 dv/coverage/fv_event_reader_cover.sv
 dv/coverage/fv_framer_cover.sv
 dv/coverage/fv_roc_top_cover.sv
+dv/coverage/fv_cluster_receiver_cover.sv
+dv/coverage/fv_coefficient_table_cover.sv
+dv/coverage/fv_event_store_cover.sv
+dv/coverage/fv_bank_allocator_cover.sv
+dv/coverage/fv_cluster_reader_cover.sv
+dv/coverage/fv_cluster_top_cover.sv
 dv/coverage/fv_cover_binds.sv
+dv/coverage/fv_cluster_cover_binds.sv
