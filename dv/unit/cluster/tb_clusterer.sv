@@ -633,6 +633,22 @@ module tb_clusterer;
     $display("%s: %0d items so far, %0d errors", name, items_seen, errors);
   endtask
 
+  // Waits until this many banks are loaded from the store and this many are free
+  task automatic wait_banks(input int store_loaded, input int free);
+    forever begin
+      int loaded_now;
+      int free_now;
+      @(posedge clk);
+      loaded_now = 0;
+      free_now = 0;
+      for (int b = 0; b < CAM_BANKS; b++) begin
+        if (dut.u_allocator.bank_r[b].state == 4) loaded_now++;
+        if (dut.u_allocator.bank_r[b].state == 0) free_now++;
+      end
+      if ((loaded_now == store_loaded) && (free_now == free)) break;
+    end
+  endtask
+
   task automatic stall_consumer(input int cycles);
     consumer_on = 1'b0;
     repeat (cycles) @(posedge clk);
@@ -707,8 +723,12 @@ module tb_clusterer;
     queue_run(4093, 3, 4);
     queue_event(new_event(6, 1'b0));
     queue_run(100, 1, 0);
+    // The store never places a run with an empty first part, but the reader must not hang on one.
+    queue_run(200, 0, 3);
+    queue_run(300, 0, 0);
+    queue_event(new_event(2, 1'b0));
     wait_drained("dropped runs");
-    check_case("dropped runs with and without a second count", before_errors);
+    check_case("dropped runs with and without a first or second count", before_errors);
 
     // uncorrectable store words
     before_errors = errors;
@@ -745,6 +765,27 @@ module tb_clusterer;
     wait_drained("uncorrectable heads");
     check_case("uncorrectable head", before_errors);
 
+    // The same lost entries behind a full output FIFO, so their frames wait for room. The
+    // consumer takes an item every third cycle, so the FIFO stays full.
+    before_errors = errors;
+    framer_pace = 1'b1;
+    for (int k = 0; k < 4; k++) queue_event(new_event(20, 1'b1));
+    ev = new_event(12, 1'b0);
+    ev.bad_head = 1'b1;
+    queue_event(ev);
+    ev = new();
+    ev.run = 1'b1;
+    ev.bad_head = 1'b1;
+    ev.bad_hit = -1;
+    ev.run_entry = '0;
+    ev.run_entry.count = 2;
+    queue_event(ev);
+    queue_event(new_event(5, 1'b1));
+    stall_consumer(1500);
+    wait_drained("uncorrectable heads behind a full FIFO");
+    framer_pace = 1'b0;
+    check_case("uncorrectable heads behind a full FIFO", before_errors);
+
     // discarded events on the tap
     before_errors = errors;
     queue_event(new_event(6, 1'b0));
@@ -754,6 +795,27 @@ module tb_clusterer;
     queue_event(new_event(6, 1'b0));
     wait_drained("discarded events");
     check_case("discarded events", before_errors);
+
+    // The reader's event takes a waiting bank loaded from the store. Two small events are loaded
+    // from the store while the reader works through a single-hit event, then a new event on the
+    // tap evicts the smaller one, so the reader finds no free bank when it gets there.
+    before_errors = errors;
+    consumer_on = 1'b0;
+    for (int k = 0; k < 3; k++) queue_event(isolated_event(100));
+    queue_event(new_event(128, 1'b1));
+    queue_event(new_event(5, 1'b0));
+    queue_event(new_event(8, 1'b0));
+    wait ((script.size() == 0) && (current == null));
+    consumer_on = 1'b1;
+    wait_banks(2, 1);
+    consumer_on = 1'b0;
+    queue_event(isolated_event(100));
+    queue_event(new_event(30, 1'b0));
+    wait ((script.size() == 0) && (current == null));
+    repeat (20) @(posedge clk);
+    consumer_on = 1'b1;
+    wait_drained("store-loaded bank evicted for the reader");
+    check_case("store-loaded bank evicted for the reader", before_errors);
 
     // random mix
     before_errors = errors;

@@ -413,13 +413,15 @@ module tb_walk_corrector;
   endtask
 
   task automatic test_calibration_codes();
-    int settings[6][3] = '{
+    // The last row has CAL_MIN below the floor, which the corrector raises to the floor itself.
+    int settings[7][3] = '{
         '{CAL_MIN_RESET, CAL_MAX_RESET, BIN_DEFAULT_RESET},
         '{100, 900, 1234},
         '{CAL_FLOOR, CAL_FLOOR, 0},
         '{1023, 1023, 65535},
         '{600, 400, 40000},
-        '{17, 1022, 1}
+        '{17, 1022, 1},
+        '{5, 40, 2500}
     };
     raw_hit_t hit;
     test_name = "calibration codes";
@@ -582,6 +584,73 @@ module tb_walk_corrector;
     send_hit(hit);
     send_end();
     drain();
+  endtask
+
+  // SCRUB REWIND
+  // Every word holds a single error while hits come exactly five cycles apart. A scrub answer
+  // then lands in a hit's cycle while the write-back before it still waits, which sends the
+  // scrubber back to that word. Every word must be repaired and counted once.
+  task automatic test_scrub_rewind();
+    localparam int HIT_SPACING = 5;
+    localparam int SPACED_HITS = 800;
+    logic [COEF_WORD_W-1:0] clean[COEF_DEPTH];
+    raw_item_t raw;
+    int flipped_bit;
+    int singles_before;
+    int dirty;
+
+    test_name = "scrub rewind";
+    drain();
+    idle(SCRUB_PERIOD);
+    singles_before = singles_counted;
+    for (int address = 0; address < COEF_DEPTH; address++) begin
+      flipped_bit = random_below(COEF_DATA_W);
+      clean[address] = `COEF_MEMORY[address];
+      `COEF_MEMORY[address][flipped_bit] ^= 1'b1;
+    end
+
+    send_start(1'b1);
+    for (int k = 0; k < SPACED_HITS; k++) begin
+      raw = '0;
+      raw.kind = ITEM_HIT;
+      raw.payload.hit.hit = random_hit();
+      send(raw, corrected_item(raw.payload.hit.hit, 1'b1, 1'b0));
+      idle(HIT_SPACING - 1);
+    end
+    send_end();
+    drain();
+
+    idle(SCRUB_PERIOD + DRAIN_CYCLES);
+    dirty = 0;
+    for (int address = 0; address < COEF_DEPTH; address++) begin
+      if (`COEF_MEMORY[address] != clean[address]) dirty++;
+    end
+    check(dirty == 0, $sformatf("%0d words still hold their single error", dirty));
+    check(singles_counted - singles_before == COEF_DEPTH,
+          $sformatf("%0d single errors counted, want %0d", singles_counted - singles_before,
+                    COEF_DEPTH));
+  endtask
+
+  // REQUESTS DURING THE CLEAR
+  // A commit and a load that arrive while the table is cleared are served once the clear is
+  // done, the commit first.
+  task automatic test_requests_during_clear();
+    localparam int CLEAR_PIXEL = 45;
+    logic [COEF_DATA_W-1:0] word;
+
+    test_name = "requests during clear";
+    word = random_word();
+    commit(CLEAR_PIXEL, word);
+    request = '0;
+    request.load = 1'b1;
+    request.address = COEF_ADDR_W'(CLEAR_PIXEL);
+    @(negedge clk);
+    request = '0;
+    idle(CLEAR_CYCLES + SETTLE_CYCLES);
+    check(response.valid === 1'b1 && response.data === word,
+          $sformatf("load during the clear gave valid %b data %h, want %h", response.valid,
+                    response.data, word));
+    load_and_check(CLEAR_PIXEL, word, "word committed during the clear");
   endtask
 
   // SCRUB WRITE-BACK AGAINST A COMMIT
@@ -754,10 +823,14 @@ module tb_walk_corrector;
     test_upsets();
     test_scrub_commit(1'b0);
     test_scrub_commit(1'b1);
+    test_scrub_rewind();
 
     // a second reset: the SRAM still holds the old words while the clear runs
     apply_reset();
     test_during_clear(40);
+
+    apply_reset();
+    test_requests_during_clear();
 
     check(table_mismatch === 1'b0 && corrector_mismatch === 1'b0, "no copy mismatch");
     $display("%0d hits checked, %0d with the fallback flag, %0d with the coefficient error",
