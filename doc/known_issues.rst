@@ -91,8 +91,9 @@ Weaknesses
 Coverage holes
 --------------
 
-``make coverage`` reaches every line and branch of the RTL outside the two exclusion rules
-(assertion-only code and an elaboration-only function).
+``make coverage`` reaches every line and branch of the readout chip's RTL outside the two
+exclusion rules (assertion-only code and an elaboration-only function). The cluster engine's
+holes are listed with its other entries below.
 
 * The saturation of the backlog in ``fv_count_spreader`` is reached only by the spreader's own
   testbench, which holds the input at its largest value until more events are pending than a
@@ -153,6 +154,21 @@ The entries below are those of the cluster engine. Its top-level suite lists its
   half hour that the requirements aim at. Most of the growth is the engine's 30 mutant rows, each
   of which builds the engine's top or a unit testbench, and the engine's unit testbenches in the
   coverage builds.
-* ``make coverage`` and ``make formal`` cover the readout chip only. The cluster engine has no
-  line, branch or cover-point measurement and no proof yet, and its layout (``make pnr``) and
-  gate-level runs have not been done.
+* ``make formal`` covers the readout chip only. The cluster engine has no proof yet, and its
+  layout (``make pnr``) and gate-level runs have not been done.
+* ``make coverage`` measures the engine with its own figures. Three statements that no input
+  reaches are excluded. Two of them are the reader's event taking the tap's bank, and the third
+  gives back the tap's bank at a second start while an event is open. Other holes remain:
+
+  * Three more unreachable arms are left in the count, because an exclusion rule cannot name them
+    apart from reached code on the same line. The coefficient table's port is never left idle in
+    a rewind cycle, since a rewind needs a waiting write-back, which takes any port cycle that is
+    otherwise free. The implicit else arms of the allocator's two tests for a demand target are
+    the claim that finds no bank at all.
+  * The store-error backlog in ``fv_event_store`` saturates only with more than four steps
+    pending, that is an uncorrectable response and an uncorrectable head popped together in
+    several cycles running. No test does that. In that case counter 14 would miss one step.
+  * The saturation of the receiver's hits-received count (a frame of more than 4,095 hits) and
+    of a 16-bit counter are reached by no test.
+  * ``fv_cluster_reader_cover.claim_count_error`` is reached only by ``equal_keys``, a known
+    failure.

@@ -11,10 +11,14 @@ Line and branch coverage
 ------------------------
 
 The simulator's line coverage is collected over every unit testbench, built and run as
-``make test`` runs it, and over the default top-level suite. Each run has a coverage build of its
-own below ``build/coverage``, so the builds of ``make test`` are not touched. The runs are merged
-and measured on the RTL of the synthesis file list (``rtl/fv_roc.f``) only. Testbenches, the SRAM
-simulation model and the PDK models do not count.
+``make test`` runs it, and over the default top-level suites of the readout chip and of the
+cluster engine. Each run has a coverage build of its own below ``build/coverage``, so the builds
+of ``make test`` are not touched. The runs are merged and measured on the RTL of the synthesis
+file lists only, with a figure for each top. The readout chip's figure takes the files of
+``rtl/fv_roc.f``. The cluster engine's takes the files of ``rtl/fv_cluster.f`` that the readout
+chip's list does not hold, so the common units (triplicated registers, SECDED, the SRAM wrapper,
+the reset synchronizer, the run flag, the CRC and the I2C target) count with the readout chip.
+Testbenches, the SRAM simulation model and the PDK models do not count.
 
 A line is covered when any statement on it has run. A branch is one arm of an ``if``,
 ``else if``, ``else``, ``case`` item or ``?:`` operator, and an ``if`` without an ``else`` has an
@@ -22,7 +26,7 @@ implicit empty arm that counts too. A case without a default has no arm for the 
 Each arm is counted once over all instances of its module and is covered when any instance took
 it.
 
-The target is 90% for lines and for branches.
+The target is 90% for lines and for branches, for each top and for the total.
 
 Every exclusion is a rule in ``dv/coverage/exclusions.txt`` with its reason. Only three reasons are
 accepted:
@@ -44,8 +48,9 @@ point that is never hit fails ``make coverage``, and so does a point whose test 
 written. Its row then names the test that is missing.
 
 The simulator skips a bind whose target module is not in a build, and the unit builds rely on
-that. The report therefore takes the expected points from the bind list
-(``dv/coverage/fv_cover_binds.sv``) and the cover modules of ``dv/coverage/cover.f``, and every
+that. The report therefore takes the expected points from the bind lists
+(``dv/coverage/fv_cover_binds.sv`` for the readout chip, ``dv/coverage/fv_cluster_cover_binds.sv``
+for the cluster engine) and the cover modules of ``dv/coverage/cover.f``, and every
 labelled ``cover property`` of a bound module must appear in the merged data. The run also fails
 when a bind names a module that is not in the RTL or a cover module is never bound. A bind reads
 ports of its target where it can. Internal signals are used only in units whose internals are
@@ -352,6 +357,226 @@ Top-level tests are named as in ``dv/tb``, unit tests by their testbench and tes
      - ``fv_quadrant_collector_cover.phase0_store``
      - top-level ``target``, collector testbench
 
+Cluster engine cover points
+---------------------------
+
+The cluster engine's points are bound in ``dv/coverage/fv_cluster_cover_binds.sv``. They cover
+the receiver's word and frame errors, admission and dropped runs in the event store, the
+scrubber's races at the coefficient table, every state and move of a CAM bank in the bank
+allocator, the look-ahead loader and evictions, the reader's frame kinds and the output
+backpressure. Engine tests are named as in ``dv/cluster/tb``. Unit tests are named by their
+testbench (receiver, store, corrector, clusterer) and case.
+
+A bank move is counted when a bank leaves one state for another. The move from loading from the
+tap to loading from the store has no point. It would be the reader's event taking the tap's bank,
+which the design note allows for, but no input reaches it. When the reader claims an event, no
+other bank is clustering and at most the tap's bank is loading, so with three banks a free, stale
+or waiting bank is always found first. That code is excluded as unreachable, and so is the arm
+for a claim that finds no bank at all where a rule can name it.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 38 38
+
+   * - Requirement
+     - Point
+     - Test that reaches it
+   * - Hit word outside a frame, a word error
+     - ``fv_cluster_receiver_cover.outside_hit``
+     - engine ``input_errors``, receiver "word errors outside a frame"
+   * - Trailer word outside a frame, a word error
+     - ``fv_cluster_receiver_cover.outside_trailer``
+     - engine ``input_errors``, receiver "word errors outside a frame"
+   * - Fill word outside a frame, a word error
+     - ``fv_cluster_receiver_cover.outside_fill``
+     - engine ``input_errors``, receiver "word errors outside a frame"
+   * - Unknown word outside a frame, a word error
+     - ``fv_cluster_receiver_cover.outside_unknown``
+     - receiver "word errors outside a frame"
+   * - Idle word skipped inside a frame
+     - ``fv_cluster_receiver_cover.skipped_idle``
+     - engine ``input_errors``
+   * - Unknown word skipped inside a frame
+     - ``fv_cluster_receiver_cover.skipped_unknown``
+     - engine ``input_errors`` and ``flipped_hit_header``
+   * - Header of another L1ID skipped inside a frame
+     - ``fv_cluster_receiver_cover.skipped_header``
+     - engine ``input_errors`` and ``flipped_hit_header``
+   * - Open frame closed by a header of the next L1ID
+     - ``fv_cluster_receiver_cover.closed_by_header``
+     - engine ``input_errors`` and ``flipped_hit_header``
+   * - Frame kept with a CRC error
+     - ``fv_cluster_receiver_cover.crc_error``
+     - engine ``input_errors`` and ``flipped_hit_header``
+   * - Frame kept with a hit count error and a matching CRC
+     - ``fv_cluster_receiver_cover.hit_count_error``
+     - engine ``input_errors``
+   * - Frame cut by a sync word at an item start
+     - ``fv_cluster_receiver_cover.cut_at_item_start``
+     - engine ``link_reset_positions`` and ``input_errors``
+   * - Frame cut by sync words after the trailer, CRC not matching
+     - ``fv_cluster_receiver_cover.cut_after_trailer``
+     - engine ``link_reset_positions`` and ``cut_after_trailer0``
+   * - Frame cut with a sync word as trailer word 1 and the CRC matching
+     - ``fv_cluster_receiver_cover.cut_on_status_sync``
+     - engine ``link_reset_positions`` and ``cut_after_trailer0``
+   * - Frame dropped for want of words
+     - ``fv_event_store_cover.dropped_for_words``
+     - engine ``long_backpressure`` and ``full_store``, store testbench
+   * - Frame dropped for a full event list
+     - ``fv_event_store_cover.dropped_for_list``
+     - engine ``long_backpressure``, store testbench
+   * - Hit discarded for a full store (truncated frame)
+     - ``fv_event_store_cover.hit_truncated``
+     - engine ``full_store``, store testbench
+   * - Stored part of a cut frame rolled back
+     - ``fv_event_store_cover.cut_frame_rolled_back``
+     - engine ``link_reset_positions``, ``input_errors`` and ``cut_after_trailer0``, store
+       "rollback"
+   * - Dropped run opened
+     - ``fv_event_store_cover.run_opened``
+     - engine ``long_backpressure`` and ``full_store``, store "dropped runs"
+   * - Dropped event joins the waiting run
+     - ``fv_event_store_cover.run_joined``
+     - engine ``long_backpressure`` and ``full_store``, store "dropped runs"
+   * - Dropped event joins the run after the L1ID restarted
+     - ``fv_event_store_cover.run_joined_after_restart``
+     - store testbench only
+   * - Run overflow
+     - ``fv_event_store_cover.run_overflow``
+     - store testbench only
+   * - Waiting run placed in the event list
+     - ``fv_event_store_cover.run_placed``
+     - engine ``long_backpressure`` and ``full_store``, store "dropped runs"
+   * - Single error written back
+     - ``fv_coefficient_table_cover.scrub_write_back``
+     - engine ``coefficient_scrub`` and ``upsets``, corrector "upsets"
+   * - Scrubber sent back to a word whose write-back cannot be held
+     - ``fv_coefficient_table_cover.scrub_rewind``
+     - corrector "scrub rewind"
+   * - Write-back cancelled by a commit while its scrub read is on its way
+     - ``fv_coefficient_table_cover.write_back_cancelled_in_read``
+     - corrector "scrub and commit" cases
+   * - Write-back cancelled by a commit while it waits for the port
+     - ``fv_coefficient_table_cover.write_back_cancelled_waiting``
+     - corrector "scrub and commit" cases
+   * - Load and commit during the clear after reset
+     - ``fv_coefficient_table_cover.request_during_clear``
+     - corrector "requests during clear"
+   * - Bank state free
+     - ``fv_bank_allocator_cover.state_free``
+     - engine ``smoke`` and ``random_cluster``
+   * - Bank state loading from the tap
+     - ``fv_bank_allocator_cover.state_tap_loading``
+     - engine ``smoke`` and ``random_cluster``
+   * - Bank state loaded from the tap
+     - ``fv_bank_allocator_cover.state_tap_loaded``
+     - engine ``smoke`` and ``random_cluster``
+   * - Bank state loading from the store
+     - ``fv_bank_allocator_cover.state_store_loading``
+     - engine ``throughput_random``, ``long_backpressure`` and ``full_store``
+   * - Bank state loaded from the store
+     - ``fv_bank_allocator_cover.state_store_loaded``
+     - engine ``throughput_random``, ``long_backpressure`` and ``full_store``
+   * - Bank state clustering
+     - ``fv_bank_allocator_cover.state_clustering``
+     - engine ``smoke`` and ``random_cluster``
+   * - Bank move from free to loading from the tap
+     - ``fv_bank_allocator_cover.free_to_tap_loading``
+     - engine ``smoke`` and ``random_cluster``
+   * - Bank move from free to loading from the store
+     - ``fv_bank_allocator_cover.free_to_store_loading``
+     - engine ``throughput_random``, ``long_backpressure`` and ``full_store``
+   * - Bank move from loading from the tap to loaded from the tap
+     - ``fv_bank_allocator_cover.tap_loading_to_tap_loaded``
+     - engine ``smoke`` and ``random_cluster``
+   * - Bank move from loading from the tap to free
+     - ``fv_bank_allocator_cover.tap_loading_to_free``
+     - engine ``link_reset_positions``, ``input_errors`` and ``overfull``
+   * - Bank move from loaded from the tap to clustering
+     - ``fv_bank_allocator_cover.tap_loaded_to_clustering``
+     - engine ``smoke`` and ``random_cluster``
+   * - Bank move from loaded from the tap to free
+     - ``fv_bank_allocator_cover.tap_loaded_to_free``
+     - clusterer testbench
+   * - Bank move from loaded from the tap to loading from the tap
+     - ``fv_bank_allocator_cover.tap_loaded_to_tap_loading``
+     - engine ``throughput_random``, ``long_backpressure`` and ``throughput_mixes``
+   * - Bank move from loaded from the tap to loading from the store
+     - ``fv_bank_allocator_cover.tap_loaded_to_store_loading``
+     - engine ``long_backpressure``, clusterer testbench
+   * - Bank move from loading from the store to loaded from the store
+     - ``fv_bank_allocator_cover.store_loading_to_store_loaded``
+     - engine ``throughput_random``, ``long_backpressure`` and ``full_store``
+   * - Bank move from loaded from the store to clustering
+     - ``fv_bank_allocator_cover.store_loaded_to_clustering``
+     - engine ``throughput_random``, ``long_backpressure`` and ``full_store``
+   * - Bank move from loaded from the store to free
+     - ``fv_bank_allocator_cover.store_loaded_to_free``
+     - clusterer testbench
+   * - Bank move from loaded from the store to loading from the tap
+     - ``fv_bank_allocator_cover.store_loaded_to_tap_loading``
+     - engine ``throughput_random`` and ``long_backpressure``
+   * - Bank move from loaded from the store to loading from the store
+     - ``fv_bank_allocator_cover.store_loaded_to_store_loading``
+     - clusterer "store-loaded bank evicted for the reader"
+   * - Bank move from clustering to free
+     - ``fv_bank_allocator_cover.clustering_to_free``
+     - engine ``smoke`` and ``random_cluster``
+   * - Look-ahead loader loads an event from the store
+     - ``fv_bank_allocator_cover.ahead_load``
+     - engine ``throughput_random``, ``long_backpressure`` and ``full_store``
+   * - Look-ahead loader steps over an event it need not load
+     - ``fv_bank_allocator_cover.ahead_skip``
+     - engine ``random_cluster`` and ``random_singles``
+   * - Look-ahead load cut short for the reader's event
+     - ``fv_bank_allocator_cover.ahead_cut_short``
+     - clusterer testbench
+   * - Look-ahead loader keeps the lowest free bank while the tap wants one
+     - ``fv_bank_allocator_cover.ahead_beside_tap``
+     - clusterer testbench
+   * - Eviction of a waiting bank by the tap
+     - ``fv_bank_allocator_cover.tap_evicts_waiting_bank``
+     - engine ``throughput_random``, ``long_backpressure`` and ``throughput_mixes``, clusterer
+       testbench
+   * - Eviction of a waiting bank for the reader's event
+     - ``fv_bank_allocator_cover.reader_evicts_waiting_bank``
+     - engine ``long_backpressure``, clusterer testbench
+   * - Tap gives up its bank at the 129th hit
+     - ``fv_bank_allocator_cover.tap_gives_up_bank``
+     - engine ``overfull``, clusterer "overfull events of 129 and 200 hits"
+   * - Single-hit mode
+     - ``fv_cluster_reader_cover.single_hit_mode``
+     - engine ``random_singles`` and ``throughput_singles_128``
+   * - Event of more than 128 hits re-read as single-hit records
+     - ``fv_cluster_reader_cover.overfull_as_singles``
+     - engine ``overfull``, clusterer "overfull events of 129 and 200 hits"
+   * - Uncorrectable hit word of a single-hit event gives no record
+     - ``fv_cluster_reader_cover.single_word_uncorrectable``
+     - clusterer "uncorrectable start, hit and end words"
+   * - Run sent as header-only frames
+     - ``fv_cluster_reader_cover.run_header_only``
+     - engine ``long_backpressure`` and ``full_store``, clusterer "dropped runs with and without a
+       first or second count"
+   * - Header-only frames after the L1ID restart
+     - ``fv_cluster_reader_cover.run_after_l1id_restart``
+     - clusterer "dropped runs with and without a first or second count"
+   * - Frame of a lost entry
+     - ``fv_cluster_reader_cover.lost_entry_frame``
+     - clusterer "uncorrectable head" and "uncorrectable heads behind a full FIFO"
+   * - Reader's claim waits for its bank to load
+     - ``fv_cluster_reader_cover.claim_waits_for_bank``
+     - engine ``throughput_random``, ``long_backpressure`` and ``throughput_mixes``
+   * - Claim-count error
+     - ``fv_cluster_reader_cover.claim_count_error``
+     - engine ``equal_keys`` only, a known failure
+   * - Record with a hit that failed its parity check
+     - ``fv_cluster_reader_cover.record_parity_error``
+     - engine ``cam_parity`` and ``upsets``
+   * - Output stopped while the output item FIFO is full
+     - ``fv_cluster_top_cover.stall_with_full_fifo``
+     - engine ``long_backpressure``, ``full_store`` and ``random_singles_plain``
+
 Rules without a cover point
 ---------------------------
 
@@ -438,20 +663,26 @@ values from the register header, the specification or the transaction-level mode
 Results
 -------
 
-``make coverage`` writes its report to ``build/coverage/report.txt``. The last run, in a clean
-clone by ``.ci/run``, gave the following figures.
+``make coverage`` writes its report to ``build/coverage/report.txt``, with one row for each top
+and one for the total. The last run gave the following figures.
 
-=================  ======================  ========
-Quantity           Measured                Target
-=================  ======================  ========
-lines              100.00% (1,317/1,317)   90%
-branches           100.00% (531/531)       90%
-cover points hit   94 of 94                all
-wall time          501 s
-=================  ======================  ========
+=================  ======================  ======================  ========
+Quantity           Readout chip            Cluster engine          Target
+=================  ======================  ======================  ========
+lines              100.00% (1,317/1,317)   99.86% (1,381/1,383)    90%
+branches           100.00% (531/531)       98.80% (495/501)        90%
+cover points hit   94 of 94                64 of 64                all
+=================  ======================  ======================  ========
 
-All 12 runs passed, that is the eleven unit testbenches and the default top-level suite of 56
-tests (one of them a known failure). The saturation of the count spreader's backlog is reached
-only by its own testbench (``tb_count_spreader``). Verilator 5.052 places the counter of an arm
-after its statements, so an arm whose only statement is ``return`` reads 0 whether it runs or not.
-Functions with several arms therefore assign a result in each arm and return it once.
+The run was ``make coverage`` with ``JOBS=3`` in a work tree on a shared machine, 1,150 s wall
+and 51 min of CPU. The receiver testbench was added after it, and its coverage run (5 s) was
+merged with the others and reported by the same script. All 18 runs passed, that is the sixteen
+unit testbenches, the readout chip's default top-level suite of 56 tests (one of them a known
+failure) and the engine's default suite of 39 tests (one known failure, ``equal_keys``). The
+engine's coverage build took 69 s wall and its suite 290 s wall at three jobs, with 452 s of CPU
+in the tests. The engine's holes are listed in the known issues.
+
+The saturation of the count spreader's backlog is reached only by its own testbench
+(``tb_count_spreader``). Verilator 5.052 places the counter of an arm after its statements, so an
+arm whose only statement is ``return`` reads 0 whether it runs or not. Functions with several arms
+therefore assign a result in each arm and return it once.
