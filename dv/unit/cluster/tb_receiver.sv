@@ -71,18 +71,32 @@ module tb_receiver;
   string test_name = "reset";
 
   task automatic expect_counts(input int want_items, input int want_frames_in,
-                               input int want_discarded, input int want_word_errors);
+                               input int want_discarded, input int want_word_errors,
+                               input int want_input_errors = 0);
     repeat (SETTLE_CYCLES) @(negedge clk);
     if ((items == want_items) && (frames_in == want_frames_in) && (discarded == want_discarded)
-        && (word_errors == want_word_errors) && (input_errors == 0) && !mismatch) begin
+        && (word_errors == want_word_errors) && (input_errors == want_input_errors)
+        && !mismatch) begin
       passed++;
     end else begin
       failed++;
-      $display("FAIL %s: items %0d, frames in %0d, discarded %0d, word errors %0d, input errors %0d, want %0d, %0d, %0d, %0d, 0",
+      $display("FAIL %s: items %0d, frames in %0d, discarded %0d, word errors %0d, input errors %0d, want %0d, %0d, %0d, %0d, %0d",
                test_name, items, frames_in, discarded, word_errors, input_errors, want_items,
-               want_frames_in, want_discarded, want_word_errors);
+               want_frames_in, want_discarded, want_word_errors, want_input_errors);
     end
   endtask
+
+  // CRC-16, polynomial 0x1021, most significant bit first
+  function automatic logic [15:0] crc_step(input logic [15:0] crc, input logic [15:0] word);
+    logic [15:0] result;
+    result = crc;
+    for (int b = 15; b >= 0; b--) begin
+      logic feedback;
+      feedback = result[15] ^ word[b];
+      result = {result[14:0], 1'b0} ^ (feedback ? 16'h1021 : 16'h0000);
+    end
+    return result;
+  endfunction
 
   // STIMULUS
   task automatic send(input logic [LINK_W-1:0] word);
@@ -158,10 +172,36 @@ module tb_receiver;
     expect_counts(2, 1, 1, 1);
   endtask
 
+  // A frame with a good CRC and its hit count is complete. One of more than 4,095 hits cannot
+  // match any 12-bit trailer count, so it is kept with the input-error flag.
+  task automatic test_frame(input int hits);
+    logic [LINK_W-1:0] words[$];
+    logic [15:0] crc;
+    test_name = $sformatf("frame of %0d hits with a good CRC", hits);
+    apply_reset();
+    send(WORD_IDLE);
+    words = '{HEADER_0, 16'h0120, 16'h0000};
+    for (int h = 0; h < hits; h++) begin
+      words.push_back(HIT_0);
+      words.push_back(16'(h));
+      words.push_back(16'h0000);
+    end
+    words.push_back((TRAILER_0 & 16'hF000) | 16'(hits % 4096));
+    words.push_back(16'h0000);
+    crc = 16'hFFFF;
+    foreach (words[w]) crc = crc_step(crc, words[w]);
+    words.push_back(crc);
+    foreach (words[w]) send(words[w]);
+    send(WORD_IDLE);
+    expect_counts(hits + 2, 1, 0, 0, int'(hits > 4095));
+  endtask
+
   initial begin
     test_disarmed();
     test_word_errors();
     test_header_after_error();
+    test_frame(3);
+    test_frame(4100);
 
     $display("%0d passed, %0d failed", passed, failed);
     if (failed != 0) $fatal(1, "tb_receiver failed");
