@@ -670,7 +670,7 @@ and one for the total. The last run gave the following figures.
 Quantity           Readout chip            Cluster engine          Target
 =================  ======================  ======================  ========
 lines              100.00% (1,317/1,317)   99.86% (1,381/1,383)    90%
-branches           100.00% (531/531)       98.80% (495/501)        90%
+branches           100.00% (531/531)       99.00% (496/501)        90%
 cover points hit   94 of 94                64 of 64                all
 =================  ======================  ======================  ========
 
