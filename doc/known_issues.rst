@@ -168,6 +168,6 @@ The entries below are those of the cluster engine. Its top-level suite lists its
   * The store-error backlog in ``fv_event_store`` saturates only with more than four steps
     pending, that is an uncorrectable response and an uncorrectable head popped together in
     several cycles running. No test does that. In that case counter 14 would miss one step.
-  * No test saturates a 16-bit counter.
+  * No test saturates one of the engine's 16-bit counters (``fv_cluster_counters``).
   * ``fv_cluster_reader_cover.claim_count_error`` is reached only by ``equal_keys``, a known
     failure.
