@@ -63,8 +63,8 @@ $(COVERAGE_BUILD)/%/result: $(RERUN) $$(SUITE_DEPENDS_$$*) $$(SUITE_FILES_$$*) $
 
 # MERGE AND REPORT
 # Every run is merged, then the report keeps the files of the synthesis lists, one figure per
-# top, and applies the exclusions. A run that left no result line, or a passing run that left no data, is reported as
-# missing.
+# top, and applies the exclusions. A run that left no result line, or a passing run that left no
+# data, is reported as missing.
 coverage: tools-present
 	@command -v $(VERILATOR_COVERAGE) > /dev/null || \
 	  { echo "missing tool: $(VERILATOR_COVERAGE)"; exit 1; }
@@ -94,7 +94,7 @@ coverage: tools-present
 	$(PYTHON) dv/coverage/report.py --data $(COVERAGE_BUILD)/merged.dat \
 	  --info $(COVERAGE_BUILD)/merged.info --exclusions $(COVERAGE_EXCLUSIONS) \
 	  --sources fv_roc_top=rtl/fv_roc.f --sources fv_cluster_top=rtl/fv_cluster.f \
-  --covers $(COVERAGE_LIST) --runs $(COVERAGE_BUILD)/runs.txt --target $(COVERAGE_TARGET) \
+	  --covers $(COVERAGE_LIST) --runs $(COVERAGE_BUILD)/runs.txt --target $(COVERAGE_TARGET) \
 	  --seconds $$(( $$(date +%s) - started )) > $(COVERAGE_BUILD)/report.txt || status=$$?; \
 	cat $(COVERAGE_BUILD)/report.txt; \
 	exit $$status
