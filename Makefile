@@ -30,15 +30,17 @@ CXX ?= g++
 # C++ parts of testbenches may include the register header.
 TB_INCLUDE_DIRS := $(CURDIR)/sw
 
-# Models compile at -O1, which halves the build of the large testbenches, and the runtime at -O2.
+# Models compile at -O1 (TB_OPT), which halves the build of the large testbenches, and the runtime
+# at -O2.
 # Never add -march=native, which miscompiles on some hosts. The runtime objects are the same in
 # every test, so a compiler cache builds them once.
 OBJCACHE := $(shell command -v ccache 2> /dev/null)
 export CCACHE_DIR ?= $(CURDIR)/$(BUILD)/ccache
 export CCACHE_NOHASHDIR := 1
 export CCACHE_SLOPPINESS := pch_defines,time_macros,include_file_mtime,include_file_ctime
-VERILATOR_TB_FLAGS := --binary --timing --assert -Wno-fatal --build-jobs $(JOBS) \
-  -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O1 OPT_GLOBAL=-O2 OBJCACHE=$(OBJCACHE)" \
+TB_OPT ?= -O1
+VERILATOR_TB_FLAGS = --binary --timing --assert -Wno-fatal --build-jobs $(JOBS) \
+  -MAKEFLAGS "OPT_FAST=$(TB_OPT) OPT_SLOW=$(TB_OPT) OPT_GLOBAL=-O2 OBJCACHE=$(OBJCACHE)" \
   $(addprefix -CFLAGS -I,$(TB_INCLUDE_DIRS))
 TEST_TIMEOUT ?= 600
 SIM4_SEED ?= 1

@@ -58,11 +58,12 @@ run_one() {
       verdict="survived"
     fi
   else
-    # The unit tests build without coverage counters, and a test ends at its first error.
+    # The unit tests build without coverage counters and unoptimized, which halves their build
+    # and costs little of their short runs. A harness test ends at its first error.
     rm -f "$copy/build/$test.result"
     CCACHE_DIR="$root/build/ccache" FV_STOP_AT_FIRST_ERROR=1 make -C "$copy" JOBS="$build_jobs" \
-      UNIT_COVERAGE= TEST_TIMEOUT="$timeout_seconds" "build/$test.result" > "$copy/make.log" 2>&1 \
-      || true
+      UNIT_COVERAGE= TB_OPT=-O0 TEST_TIMEOUT="$timeout_seconds" "build/$test.result" \
+      > "$copy/make.log" 2>&1 || true
     case "$(cut -d' ' -f1 "$copy/build/$test.result" 2> /dev/null || echo BUILD)" in
       PASS) verdict="survived" ;;
       FAIL) verdict="killed" ;;
