@@ -133,9 +133,11 @@ The entries below are those of the cluster engine. Its top-level suite lists its
   chip's frames are held to its own model with the excuses of its top-level checker, so a second
   hit on a busy pixel or a late hit with the late flag may be missing. Over seeds 1 to 8 the
   readout chip lost one second hit in the traffic of seed 3 and one late hit in that of seeds 5
-  and 7, and the engine's frames matched its model fed with what was sent. The readout chip's ``LOST_COUNT`` registers are not read to
-  confirm an excused second hit, as its own suite does, because the chained harness has no master
-  on the readout chip's I2C port.
+  and 7, and the engine's frames matched its model fed with what was sent. The readout chip's
+  ``LOST_COUNT`` registers are not read to confirm an excused second hit, as its own suite does,
+  because the chained harness has no master on the readout chip's I2C port. The second run of a
+  seed (random ready) takes the readout traffic of the next seed, so seeds 1 to 3 of ``make test``
+  drive four different readout traffics, not six.
 * Pipeline registers between the units (the corrector's stages, the receiver's and the store's
   item registers, the output FIFO and the framer's word register) are not protected. An upset
   there can corrupt a record without a flag. They lie outside the upset run's targets
@@ -156,10 +158,14 @@ The entries below are those of the cluster engine. Its top-level suite lists its
   reached. This slows only the catch-up after a stop.
 * The three CAM banks take most of the engine's area (about 73,000 of the engine's 291,000 cells
   each after synthesis).
-* The test command in a clean clone (``.ci/run``) took 56 min 48 s on an 8-core machine, above the
-  half hour that the requirements aim at. Most of the growth is the engine's 30 mutant rows, each
-  of which builds the engine's top or a unit testbench, and the engine's unit testbenches in the
-  coverage builds.
+* The receiver's hit count saturates at 4,095. A frame of 4,096 hits or more whose trailer
+  counts 4,095 and whose CRC is good would be taken as complete, where the specification requires
+  the count to equal the hits received. The readout chip never sends such a frame, and no test
+  sends one.
+* Mutant rows C1-22 and C1-24 (reset values of the reader's ``reads_left`` and ``l1id``) stay
+  waived. Each field is loaded before it is first read, so no test can kill them. An equivalence
+  proof in the form of row C1-28 fails on the triplicated register's partitions, because the
+  proof starts those registers from free states while the reset value sits at their input.
 * ``make coverage`` measures the engine with its own figures. Three statements that no input
   reaches are excluded. Two of them are the reader's event taking the tap's bank, and the third
   gives back the tap's bank at a second start while an event is open. Other holes remain:
@@ -171,17 +177,19 @@ The entries below are those of the cluster engine. Its top-level suite lists its
     the claim that finds no bank at all.
   * The store-error backlog in ``fv_event_store`` saturates only with more than four steps
     pending, that is an uncorrectable response and an uncorrectable head popped together in
-    several cycles running. No test does that. In that case counter 14 would miss one step.
+    several cycles running. No test does that. In that case counter 14 would miss one step,
+    while the specification has it count every uncorrectable word.
   * No test saturates one of the engine's 16-bit counters (``fv_cluster_counters``).
-  * ``fv_cluster_reader_cover.claim_count_error`` is reached only by ``equal_keys``, a known
-    failure.
 * ``make pnr-cluster`` lays out the engine's units alone. The clusterer is laid out with 8 CAM
   entries per bank and one bank alone with 64, not 128, so the seed select and the parallel
   compare of a full bank have not been timed after layout. The one bank of 64 entries has the
   least setup slack of the engine's units (2.262 ns at the slow corner, from the seed through the
-  compare to the gather registers). The corrector and its
-  coefficient table are laid out apart, and the engine's top level is not laid out. The DRC and
-  LVS of the PDK (``make pnr-physical``) have not been run on these units.
+  compare to the gather registers). The clusterer at 8 entries per bank still has 50,344 cells
+  after synthesis, above the 40,000 at which a block is laid out whole, because about 37,000 of
+  its cells do not depend on the entry count (output FIFO, bank allocator, reader). It was laid
+  out whole at that size. The corrector and its coefficient table are laid out apart, and the
+  engine's top level is not laid out. The DRC and LVS of the PDK (``make pnr-physical``) have not
+  been run on these units.
 * The engine's netlist runs only the top-level test ``smoke`` at gate level. Synthesis flattens
   the test-access arrays that the upset tests and the coefficient-table tests flip, so those tests
   run on the RTL alone.
