@@ -184,7 +184,7 @@ The entries below are those of the cluster engine. Its top-level suite lists its
   entries per bank and one bank alone with 64, not 128, so the seed select and the parallel
   compare of a full bank have not been timed after layout. The one bank of 64 entries has the
   least setup slack of the engine's units (2.262 ns at the slow corner, from the seed through the
-  compare to the gather registers). The clusterer at 8 entries per bank still has 50,344 cells
+  compare to the gather registers). The clusterer at 8 entries per bank still has 50,135 cells
   after synthesis, above the 40,000 at which a block is laid out whole, because about 37,000 of
   its cells do not depend on the entry count (output FIFO, bank allocator, reader). It was laid
   out whole at that size. The corrector and its coefficient table are laid out apart, and the
