@@ -10,12 +10,13 @@ GATE_CLUSTER_VFLAGS := --cc --exe --build --no-timing --vpi --top-module fv_clus
   -DFUNCTIONAL --timescale 1ns/10ps --x-assign unique --x-initial unique --threads 1 \
   -o Vfv_cluster_top --build-jobs $(CLUSTER_JOBS) \
   -CFLAGS "$(CLUSTER_MODEL_OPT) -std=c++17 -DCTB_NETLIST -I$(abspath $(CLUSTER_MODEL)) \
-  -I$(CURDIR)/dv/cluster/tb" \
+  -I$(CURDIR)/dv/cluster/tb -I$(CURDIR)/dv/common" \
   -MAKEFLAGS "OPT_FAST=-O2 OPT_SLOW=-O1 OPT_GLOBAL=-O1 OBJCACHE=$(CLUSTER_OBJCACHE)"
 
 # BUILD AND RUN
 $(GATE_CLUSTER_SMOKE_BINARY): $(GATE_CLUSTER_NETLIST) $(CLUSTER_CPP) \
-    $(wildcard dv/cluster/tb/*.h $(CLUSTER_MODEL)/*.h) dv/gate/cluster_smoke.mk tools/gate.mk
+    $(wildcard dv/cluster/tb/*.h dv/common/*.h $(CLUSTER_MODEL)/*.h) dv/gate/cluster_smoke.mk \
+    tools/gate.mk
 	@mkdir -p $(@D)
 	@rm -f $@
 	@started=$$(date +%s); \
