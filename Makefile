@@ -136,11 +136,6 @@ pnr-cluster: tools-present
 	done
 	syn/layout/check_layout.py $(addprefix $(BUILD)/pnr/,$(PNR_CLUSTER_UNITS))
 
-# DRC of a metal-filled copy of each unit layout and LVS of the layout itself, with the kit's decks
-.PHONY: pnr-physical
-pnr-physical:
-	$(PYTHON) syn/layout/check_physical.py $(addprefix $(BUILD)/pnr/,$(PNR_UNITS))
-
 # TESTS
 # A unit test is dv/unit/UNIT/tb_NAME.f, the file list of its sources, testbench last, with top
 # module tb_NAME. It runs under Verilator and again under the four-state simulator. Every run

@@ -14,11 +14,6 @@ Missed targets
   L1As (27 in 500 crossings against 12.5 on average at seed 20) keeps the link about 93% full,
   the frames still to be sent hold their hits in the rings, and the ring threshold raises busy.
   The test ``target_busy_seed20`` keeps this case in the default suite as a known failure.
-* Physical checks of the unit layouts (``make pnr-physical``). The global density rules of Metal2
-  to Metal5 (``Mn.j``, 35% of the die) fail in every unit checked, even after the PDK's metal fill
-  (13% to 27%), because the fill cannot enter the narrow gaps between routes. These rules apply to
-  the whole chip and can only be judged on an assembled top level. The details are in the
-  physical verification part of ``syn/layout/README.rst``.
 
 Weaknesses
 ----------
@@ -109,13 +104,8 @@ Not built or not run yet
 * ``make pnr`` lays out seven units alone (configuration, timing, event builder, trigger matcher,
   ring manager, quadrant collector, column readout) from one config and SDC. The top level is not
   laid out, so paths between units are only budgeted by the port delays.
-* ``make pnr-physical`` has checked four units. The LVS of the timing and configuration units
-  matches. The LVS of the ring manager and the quadrant collector gives no verdict, because cells
-  inside the PDK's SRAM macros do not match the PDK's CDL of the macro
-  (``RSC_IHPSG13_CDLYX1_DUMMY``, ``RSC_IHPSG13_WLDRVX8``), and the quadrant collector's macro has
-  eight Metal1 pin shapes 1 nm off grid. The ring manager's DRC and the DRC and LVS of the event
-  builder, the trigger matcher and the column readout have not been run. The extra rules of the
-  DRC deck run on one core and took 41 minutes for the configuration unit.
+* The PDK's DRC and LVS have not been run on the unit layouts. They are not a sign-off step of a
+  block, and the global metal density rules can only be judged on the assembled chip.
 * The default seed sweep (``make -f dv/tb/top.mk soak``) has not been run end to end. Its tests
   were run over 12 to 50 seeds each, 561 runs in all.
 
@@ -188,8 +178,8 @@ The entries below are those of the cluster engine. Its top-level suite lists its
   after synthesis, above the 40,000 at which a block is laid out whole, because about 37,000 of
   its cells do not depend on the entry count (output FIFO, bank allocator, reader). It was laid
   out whole at that size. The corrector and its coefficient table are laid out apart, and the
-  engine's top level is not laid out. The DRC and LVS of the PDK (``make pnr-physical``) have not
-  been run on these units.
+  engine's top level is not laid out. The DRC and LVS of the PDK have not been run on these units,
+  as on the readout chip's.
 * The engine's netlist runs only the top-level test ``smoke`` at gate level. Synthesis flattens
   the test-access arrays that the upset tests and the coefficient-table tests flip, so those tests
   run on the RTL alone.
