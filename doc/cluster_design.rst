@@ -234,8 +234,10 @@ output port. It counts the records, ORs their quality bits into status bit 14 an
 =========================  ====  ============  ===============================================
 Port                       Dir   Type          Meaning
 =========================  ====  ============  ===============================================
-``i_clk``, ``i_rst_n``,    in
-``i_rst_tmr_n``, ``i_run``
+``i_clk``                  in    logic
+``i_rst_n``                in    logic
+``i_rst_tmr_n``            in    [3]
+``i_run``                  in    logic
 ``i_item_valid``           in    logic
 ``i_item``                 in    out_item_t
 ``o_item_ready``           out   logic
