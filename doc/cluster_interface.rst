@@ -302,24 +302,24 @@ is triplicated and refreshed in every cycle. A write takes effect in cycle ``n +
 the cycle at whose end SCL is first sampled low after the last bit of the low data byte, as in the
 readout chip.
 
-=========  ================  ====  ==========  ==================================================
-Address    Name              R/W   Reset       Fields
-=========  ================  ====  ==========  ==================================================
-``0x00``   ``ID``            R     ``0xC1E0``  engine identifier
-``0x01``   ``MODE``          RW    ``0x0002``  bit 0 single-hit mode, bit 1 correction enable
-``0x02``   ``TIME_CUT``      RW    250         time cut in ps, 16 bits
-``0x03``   ``CAL_MIN``       RW    16          bits 9:0; a value below 16 is written as 16
-``0x04``   ``CAL_MAX``       RW    1023        bits 9:0
-``0x05``   ``BIN_DEFAULT``   RW    6250        bin width for codes outside the range, 16 bits
-``0x06``   ``COEF_ADDRESS``  RW    0           pixel of the coefficient access, bits 7:0
-``0x07``   ``COEF_C0``       RW    0           ``c0`` of the coefficient access
-``0x08``   ``COEF_C1``       RW    0           ``c1``
-``0x09``   ``COEF_C2``       RW    0           ``c2``; a write commits the word
-``0x0A``   ``CLEAR``         W     0           bit 0 clears the counters, bit 1 the sticky status
-``0x0B``   ``STATUS``        R     0           sticky status bits
-``0x0C``   ``STORE_LEVEL``   R     0           store words in use, 0 to 1,024
-``0x40+n`` counter ``n``     R     0           16-bit saturating counters
-=========  ================  ====  ==========  ==================================================
+==========  ================  ====  ==========  ==================================================
+Address     Name              R/W   Reset       Fields
+==========  ================  ====  ==========  ==================================================
+``0x00``    ``ID``            R     ``0xC1E0``  engine identifier
+``0x01``    ``MODE``          RW    ``0x0002``  bit 0 single-hit mode, bit 1 correction enable
+``0x02``    ``TIME_CUT``      RW    250         time cut in ps, 16 bits
+``0x03``    ``CAL_MIN``       RW    16          bits 9:0; a value below 16 is written as 16
+``0x04``    ``CAL_MAX``       RW    1023        bits 9:0
+``0x05``    ``BIN_DEFAULT``   RW    6250        bin width for codes outside the range, 16 bits
+``0x06``    ``COEF_ADDRESS``  RW    0           pixel of the coefficient access, bits 7:0
+``0x07``    ``COEF_C0``       RW    0           ``c0`` of the coefficient access
+``0x08``    ``COEF_C1``       RW    0           ``c1``
+``0x09``    ``COEF_C2``       RW    0           ``c2``; a write commits the word
+``0x0A``    ``CLEAR``         W     0           bit 0 clears the counters, bit 1 the sticky status
+``0x0B``    ``STATUS``        R     0           sticky status bits
+``0x0C``    ``STORE_LEVEL``   R     0           store words in use, 0 to 1,024
+``0x40+n``  counter ``n``     R     0           16-bit saturating counters
+==========  ================  ====  ==========  ==================================================
 
 Reads of other addresses return 0, and writes to them are ignored.
 
