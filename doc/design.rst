@@ -116,6 +116,22 @@ age is at least ``D + L + 1`` crossings is discarded, and the column registers a
 for the next cycle. Comparing ages also catches the crossings passed over when the late bound is
 lowered. A latch that is read or found late in the strobe cycle takes that cycle's new hit.
 
+**Wait of a held hit.** We bound the wait in crossings for the worst backpressure of the
+collector. Nothing stalls the merge, because the ring takes or drops each write in the cycle it is
+shown. The merge pops one hit per cycle and serves the four column FIFOs round robin, so a full
+FIFO is popped within four cycles. In the cycle after the pop the bus register moves into the FIFO
+and the column reads again. With all four columns of a quadrant backed up, a column is therefore
+read once every four cycles, that is once in two crossings. A hit latched in the strobe cycle of
+crossing ``x`` sees its first read at most four cycles later, and its 16th read comes at most 60
+cycles after that, in crossing ``x + 32``.
+
+The late check comes first. A latch whose age reaches ``D + L + 1`` in a strobe cycle drops its
+hit in that cycle and takes the new one, so the hit of crossing ``x`` is read by the end of
+crossing ``x + D + L`` or dropped in the strobe cycle of crossing ``x + D + L + 1``. A second hit
+can then be lost at most ``D + L`` crossings after the held one, 11 at the default late bound and
+18 at the largest, which is the bound of the specification. A late bound raised while a hit waits
+moves its check later, but never past the largest bound.
+
 Each column registers three tallies per cycle (unmasked hit flags, late discards and lost hits),
 and ``fv_column_readout`` sums them in a second register stage. The hit count goes to the
 self-trigger two cycles after its strobe cycle, tagged with its crossing. The late and lost sums

@@ -107,6 +107,14 @@ after it, so at most ``2 (L + 1)`` hits of one crossing in one quadrant are on t
 ``L = 8``). A calibration pulse on more pixels of a quadrant than that loses the
 rest as late hits, and their frames carry the late flag.
 
+A held hit leaves its pixel by the late check at the latest. A hit of crossing ``x`` that has not
+been read by the end of crossing ``x + D + L`` is discarded as late in the next strobe cycle, and
+the pixel takes that cycle's hit. This holds however long the collector holds the column back, so
+a second hit is lost only within 18 crossings after the held hit's crossing (``D`` plus the largest
+late bound, 15). That is, a hit of crossing ``y`` on an unmasked pixel can be missing from its
+frames as a lost second hit only if the pixel had an unmasked hit in one of the crossings ``y - 18``
+to ``y - 1``. No frame flag shows such a loss, only the lost-hit counters do.
+
 A quadrant's ring holds 1,024 hits. When it is full, a new hit is dropped, counted in the
 dropped-hit counter and its crossing is entered in the quadrant's drop-range table. Stored hits are
 never overwritten. A hit is retired once it is older than the retention
@@ -476,6 +484,7 @@ readout delay ``D``                         3 crossings
 retention ``R``                             ``LATENCY + before + after + L_search + D + 2``
 expiry age                                  960 crossings
 on-time hits per quadrant and crossing      ``2 (L + 1)``
+lost second hit after the held hit          within 18 crossings
 busy on pending triggers                    24 of 32
 busy on ring space                          free entries below ``RING_BUSY_FREE``
 sync burst                                  16 words

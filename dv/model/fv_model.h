@@ -72,7 +72,7 @@ DecodedCommand decode_command(uint8_t word);
 
 // CONSTANTS
 constexpr int kReadoutDelay = 3;
-constexpr int kSecondHitCrossings = 8;  // column readout serves a pixel within 16 reads
+constexpr int kSecondHitCrossings = 18;  // held hit read or found late within D + 15 crossings
 constexpr int kExpiryAge = 960;
 constexpr int kCalibrationQueue = 4;  // calibration triggers scheduled at once
 
