@@ -44,12 +44,13 @@ Weaknesses
 * The synthesis script aims at 92% of the period. At the default aim of the full period the
   layout estimate keeps only about 0.1 ns to spare, because synthesis trades any spare time for
   area, and each RTL path fix moved the latest path to another unit at the same margin.
-* The model excuses a lost second hit only within 8 crossings of the pixel's previous hit, while
-  the specification says only that the column readout serves a pixel within 16 reads of its
-  column. With the column held by backpressure a hit can wait longer, and 4 of 561 runs of the
-  seed sweep lost a second hit 9 crossings after the first (``late_first_crossing`` seeds 5, 7
-  and 12, ``target`` seed 34). The lost-hit counters count it, and the frame has no flag for it.
-  The specification should give the bound in crossings.
+* A second hit on a pixel whose held hit has not been read is lost without a frame flag, and only
+  the lost-hit counters show it. Under the collector's backpressure a held hit can wait until the
+  late check drops it, so the specification allows such a loss up to 18 crossings after the held
+  hit (``D`` plus the largest late bound), and the model excuses exactly that. At a lower late
+  bound the readout frees the pixel sooner (11 crossings at ``L = 8``), so the excuse is wider
+  than the design needs there. In four runs of the seed sweep a second hit was lost 9 crossings
+  after the held one (``late_first_crossing`` seeds 5, 7 and 12, ``target`` seed 34).
 * A CLEAR of the lost-hit and late-hit counters does not clear the counts that
   ``fv_count_spreader`` still has to add (at most 15 are added per cycle). After a burst of losses
   right before a CLEAR, COUNTER[21] can read a nonzero value while every ``LOST_COUNT`` reads 0.
