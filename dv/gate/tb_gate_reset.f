@@ -1,1 +1,2 @@
++incdir+dv/gate
 dv/gate/tb_gate_reset.sv
