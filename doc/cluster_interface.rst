@@ -111,9 +111,9 @@ The frame is decided at the first valid word after trailer word 2:
 * The CRC matches and the trailer's hit count equals the hits received: the event is complete.
 * Trailer word 2 and the deciding word are sync words, and the CRC does not match or trailer
   word 1 is a sync word too: the frame was cut by the sender's link reset. The event is discarded
-  without output, and the discarded counter steps. Trailer word 1 alone decides where it is a
-  sync word, because the readout chip's status bits 11 and 10 are always 0 while the sync word has
-  bit 11 set.
+  without output, and the discarded counter steps. Where trailer word 1 is a sync word the CRC
+  is not needed to decide, because the readout chip's status bits 11 and 10 are always 0 while the
+  sync word has bit 11 set.
 * Otherwise the event is kept with the input-error flag, and the input-error counter steps.
 
 In each case the deciding word is then taken as a word outside a frame, armed. A kept event carries
