@@ -208,7 +208,7 @@ Fast commands
 The command word is sampled in every strobe cycle and decoded by nearest codeword. The 16 codewords
 differ pairwise in at least four bits. A word at distance 1 from a codeword is decoded and counted
 as corrected. A word at distance 2 or more from every codeword is counted as a command error and
-treated as IDLE. The all-zero and all-one words are at distance 2 from every codeword.
+treated as IDLE. The all-zero and all-one words are at distance 2 or more from every codeword.
 
 =========  ==========  ========================================
 Codeword   Command     Action
@@ -236,11 +236,13 @@ Link
 
 The link carries one 16-bit word per word slot. ``o_link_valid`` is high in one cycle of every 1, 2
 or 4 cycles for 1,280, 640 or 320 Mb/s (``LINK_RATE``), and ``o_link_word`` changes only in those
-cycles. A rate change takes effect between frames. Outside a frame, also during a sync burst or an
-idle run, the first word that appears after the cycle in which the write takes effect still follows
-the word before it at the old rate, and the words after it follow at the new rate. A frame is sent
+cycles, except at the first edge of the internal reset, where it turns to the idle word. A rate
+change takes effect between frames. Outside a frame, also during a sync burst or an idle run, the
+first word that appears after the cycle in which the write takes effect still follows the word
+before it at the old rate, and the words after it follow at the new rate. A frame is sent
 at the rate in force in the cycle before its first word appears, up to and including the gap after
-its CRC word.
+its CRC word. A frame cut by a link reset keeps its rate up to and including the gap after the
+first sync word of the burst.
 
 Between frames the link sends idle words. The 256th idle slot after a sync word carries a sync word
 instead, so there are never more than 255 idle words in a row. After reset and after every link
@@ -311,9 +313,11 @@ word uncorrectable. Hit errors found in the builder set no quadrant bit. A frame
 link reset carries every status bit gathered for its event, with the link-reset bit.
 
 **Link reset.** Outside a frame, a link reset starts a sync burst. A link reset during a sync burst
-restarts the burst. In mid-frame the frame is cut off at once and the sync burst is sent. The rest
-of that trigger's data is then discarded, and the trigger is sent again as a header and a trailer
-with hit count 0 and the link-reset status bit. A receiver drops a frame cut by sync words, so every
+restarts the burst. In mid-frame the frame is cut off at once and the sync burst is sent. In a
+frame and outside one, the first sync word is sent in the first word slot from cycle ``s + 7``,
+where ``s`` is the strobe cycle of the command. The rest of that trigger's data is then discarded,
+and the trigger is sent again as a header and a trailer with hit count 0 and the link-reset status
+bit. A receiver drops a frame cut by sync words, so every
 trigger still yields exactly one complete or flagged frame.
 
 Registers
@@ -325,8 +329,8 @@ register address high byte, low byte, then data high and low byte pairs. Each co
 one register and advances the address by one. An incomplete pair is discarded. A read is: START,
 device address with write, register address high and low byte, repeated START, device address with
 read, then data high and low bytes, again advancing by one register per pair. The master
-acknowledges each byte and not the last one. The value of a register is captured when its high byte
-is sent, so the two bytes belong together. A wrong device address is not acknowledged. A START or
+acknowledges each byte and not the last one. The value of a register is captured once for both
+bytes, so the two bytes belong together. A wrong device address is not acknowledged. A START or
 STOP in the middle of a byte ends the transfer. The register address wraps from ``0xFFFF`` to
 ``0x0000``, in writes and reads alike. SCL may run at up to 1 MHz.
 
@@ -344,7 +348,9 @@ writes.
 When ``i_scl`` is first sampled low at the end of cycle ``n`` after the last bit of a low data byte,
 the write of that pair takes effect in cycle ``n + 8``. From that cycle the register reads back the
 new value, and a command or hit sampled in that cycle already sees it. CLEAR acts at the end of
-that cycle, so what it clears reads 0 from the next cycle.
+that cycle, so what it clears reads 0 from the next cycle. In a read, when ``i_scl`` is first
+sampled low at the end of cycle ``n`` after the acknowledge that precedes a register's high data
+byte, the value sent is the register's value in cycle ``n + 7``.
 
 ================  ===================  ==================================================  ========
 Address           Name                 Fields                                              Reset
