@@ -173,12 +173,17 @@ of a trigger closes at the start of crossing ``T + after + D + L_search + 1``, w
 taken with ``WINDOW``. With ``LATENCY >= after + D + L_search + 2`` the window is already closed
 when an L1A arrives.
 
-Up to 32 triggers can be pending. A trigger is pending from acceptance until the last word of its
-frame has left and every quadrant has finished with it.
-``o_busy`` is high while 24 or more are pending, or while any quadrant's ring has fewer free
-entries than ``RING_BUSY_FREE``. A trigger accepted while 32 are pending is not lost. It is counted
-in an overflow record that stands for one or more consecutive triggers and takes the next free
-place. For every trigger of a record the link carries a header-only frame with the overflow flag
+A trigger is pending from acceptance until the last word of its frame has left. Pending triggers
+wait in a trigger FIFO of 32 places. An accepted trigger is judged against the places in the sixth
+cycle after the strobe cycle of its accepting crossing, and takes a place if one is free in that
+cycle. A place is free again from the cycle after the one in which the CRC word of the last frame
+it stands for appears. A place is also kept until every quadrant has passed its entry, but every
+quadrant has finished a trigger before its trailer is sent, and passes an overflow record before
+the record's first frame ends, so this never delays the freeing. ``o_busy`` is high while 24 or
+more places are taken, or while any quadrant's ring has fewer free entries than
+``RING_BUSY_FREE``. A trigger judged while all 32 places are taken is not lost. It is counted in an
+overflow record, which stands for one or more consecutive triggers, takes one place for all of them
+and takes the next free place. For every trigger of a record the link carries a header-only frame with the overflow flag
 and that trigger's L1ID. If an EC0 comes while a record waits, the record goes on counting the later
 triggers from L1ID 0. A further EC0 before the record is placed steps the EC0-overflow counter and
 sets the EC0-overflow status bit in that record's frames. The triggers after the second EC0 are
@@ -434,7 +439,9 @@ ring write and search read on one bank        the write goes first, the read is 
                                               next cycle; not visible at the ports
 retirement and searches on the index          one index read per crossing; retirement is served
                                               at least once every four crossings; not visible
-L1A while 32 triggers are pending             overflow record, header-only frames in order
+trigger judged while all 32 places are taken  overflow record, header-only frames in order
+trigger judged in the cycle after the CRC     the trigger takes the freed place
+word that frees a place
 EC0 and a trigger in one crossing             the trigger is numbered first
 EC0 while an overflow record waits            the record counts on from L1ID 0; a second EC0
                                               steps the EC0-overflow counter and flags the frames
@@ -491,11 +498,18 @@ retention ``R``                             ``LATENCY + before + after + L_searc
 expiry age                                  960 crossings
 on-time hits per quadrant and crossing      ``2 (L + 1)``
 lost second hit after the held hit          within 18 crossings
-busy on pending triggers                    24 of 32
+busy on trigger FIFO places                 24 of 32 places taken
 busy on ring space                          free entries below ``RING_BUSY_FREE``
 sync burst                                  16 words
-header latency, link idle                   at most 64 cycles after the window closes
-back-to-back L1As absorbed without loss     9, in the target run (32 trials of each size)
+header latency, link idle                   at most 64 cycles after the strobe cycle of the
+                                            crossing in which the window closes, or of the
+                                            accepting crossing where that is later
+back-to-back L1As absorbed without loss     largest burst after which every frame of a trigger
+                                            accepted from the burst's first L1A until the link
+                                            has caught up and one retention has passed is
+                                            complete. Measured, not a bound: 9 at the target
+                                            traffic, 32 trials of each size from 6 to 14 at one
+                                            seed
 target run                                  window 1 before and 1 after, late bound 8,
                                             latency 480, 1,280 Mb/s, 2% occupancy,
                                             1 MHz Poisson L1As
