@@ -432,6 +432,8 @@ void Model::crossing(const CrossingInput& in) {
     status_ |= kStatusRegCommandError;
   }
   if (decoded.reserved) step_counter(kCounterCommandReserved);
+  for (int error = 0; error < in.strobe_errors; ++error) step_counter(kCounterStrobeErrors);
+  if (in.strobe_errors > 0) status_ |= kStatusRegStrobeError;
   Command command = decoded.command;
   bool l1a = command == Command::kL1a || command == Command::kL1aBc0;
   bool bc0 = command == Command::kBc0 || command == Command::kL1aBc0 || command == Command::kBc0Ec0;

@@ -38,6 +38,7 @@ enum Counter : int {
   kCounterCommandError = 9,
   kCounterCommandReserved = 10,
   kCounterBc0OffOrbit = 17,
+  kCounterStrobeErrors = 18,
   kCounterIgnoredL1a = 22,
   kCounterAcceptedTriggers = 26,
   kCounterCount = 30,
@@ -80,6 +81,7 @@ struct CrossingInput {
   std::array<bool, 256> hit{};
   std::array<int, 256> toa{}, tot{}, cal{};
   uint8_t command = 0xA9;  // raw 8-bit word, may carry bit errors
+  int strobe_errors = 0;   // unexpected and missing strobes in the crossing's cycles
 };
 
 struct ExpectedFrame {
