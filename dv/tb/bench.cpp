@@ -61,6 +61,28 @@ int read_offset(uint16_t address) {
   return 0;
 }
 
+// Strobe level of each cycle of a crossing, from its predicted phase-0 cycle on, and the strobe
+// errors that the chip counts in them.
+std::vector<bool> crossing_strobes(StrobeError kind) {
+  switch (kind) {
+    case StrobeError::kMissing: return {false, false};
+    case StrobeError::kEarly: return {true, true, false};
+    case StrobeError::kLate: return {false, true, false};
+    case StrobeError::kExtra: return {true, true, true, false};
+    default: return {true, false};
+  }
+}
+
+int strobe_error_count(StrobeError kind) {
+  switch (kind) {
+    case StrobeError::kMissing:
+    case StrobeError::kEarly: return 1;
+    case StrobeError::kLate:
+    case StrobeError::kExtra: return 2;
+    default: return 0;
+  }
+}
+
 std::string hex(uint16_t value) {
   char text[8];
   std::snprintf(text, sizeof text, "0x%04X", value);
@@ -151,6 +173,13 @@ void Bench::reset(int crossings_low, bool release_in_phase1) {
 
 void Bench::release_reset(bool in_phase1) { release_phase_ = in_phase1 ? 1 : 0; }
 
+void Bench::pulse_reset(bool in_phase1) {
+  if (in_phase1)
+    pulse_phase1_ = true;
+  else
+    release_reset(true);
+}
+
 void Bench::enter_reset() {
   reset_entered_ = true;
   ++resets_;
@@ -161,11 +190,13 @@ void Bench::enter_reset() {
   front_end.clear();
   commands.clear();
   strobe_cycles_.assign(1, 0);
+  strobe_errors_.clear();
   reset_output_reported_ = false;
   first_slot_ = true;
   frame_spacing_ = 0;
   previous_rate_ = 2;
   link_resets_ = 0;
+  if (on_reset) on_reset(*this);
 }
 
 // TIME
@@ -199,6 +230,10 @@ void Bench::step() {
     reset_requested_ = false;
     release_phase_ = -1;
   }
+  if (pulse_phase1_) {
+    rst_phase1 = 0;
+    pulse_phase1_ = false;
+  }
 
   // The strobe edge is inside the internal reset when i_rst_n was low two edges before it.
   bool strobe_in_reset = rst_sample_[1] == 0;
@@ -208,11 +243,18 @@ void Bench::step() {
   if (functional) reset_entered_ = false;
 
   fv::CrossingInput in;
+  StrobeError strobe_error = StrobeError::kNone;
   if (functional) {
     apply_writes();
     uint64_t number = model.crossings() + 1;
     in = front_end.next(number);
     in.command = commands.next(number);
+    auto scheduled = strobe_errors_.find(number);
+    if (scheduled != strobe_errors_.end()) {
+      strobe_error = scheduled->second;
+      strobe_errors_.erase(scheduled);
+    }
+    in.strobe_errors = strobe_error_count(strobe_error);
     model.crossing(in);
     checker.crossing_done(number);
     strobe_cycles_.push_back(cycle_ + 1);
@@ -227,11 +269,24 @@ void Bench::step() {
     if (reset_noise_) in = front_end.noise();
   }
 
+  // The crossing's inputs go with its predicted phase-0 cycle. A strobe in a later cycle comes
+  // with random inputs, which the chip must ignore.
+  std::vector<bool> strobes = crossing_strobes(strobe_error);
   drive_inputs(in);
-  edge(true, rst_strobe);
+  edge(strobes[0], rst_strobe);
   if (functional) check_inject(true);
-  edge(false, rst_phase1);
-  if (functional) check_inject(false);
+  for (size_t index = 1; index < strobes.size(); ++index) {
+    if (strobes[index]) drive_inputs(front_end.noise());
+
+    // a reset that starts after the strobe cycle drops the crossing just sampled
+    bool in_reset = rst_sample_[1] == 0;
+    if (in_reset && functional && !reset_entered_) {
+      pending_writes_.clear();
+      enter_reset();
+    }
+    edge(strobes[index], rst_phase1);
+    if (functional && !in_reset) check_inject(false);
+  }
   was_functional_ = functional;
   if (reset_entered_ && !context_->assertOn()) context_->assertOn(true);
 }
@@ -497,9 +552,16 @@ void Bench::check_status_registers() {
         error("COUNTER[" + std::to_string(counter) + "]: expected 0 without upsets, seen " +
               std::to_string(counters[counter]));
   }
-  if (expect_no_strobe_errors && counters[18] != 0)
-    error("COUNTER[18] strobe errors: expected 0 with a regular strobe, seen " +
-          std::to_string(counters[18]));
+  if (expect_no_strobe_errors) {
+    uint16_t strobe_errors = model.read_register(
+        static_cast<uint16_t>(fv::reg::kCounter + fv::kCounterStrobeErrors));
+    if (counters[18] != strobe_errors)
+      error("COUNTER[18] strobe errors: expected " + std::to_string(strobe_errors) + ", seen " +
+            std::to_string(counters[18]));
+    if ((status ^ want) & fv::kStatusRegStrobeError)
+      error("STATUS bit 1 strobe error: expected " + hex(want & fv::kStatusRegStrobeError) +
+            ", seen " + hex(status & fv::kStatusRegStrobeError));
+  }
   uint64_t link_resets = std::min<uint64_t>(link_resets_, 0xFFFF);
   if (counters[29] != link_resets)
     error("COUNTER[29] link resets: expected " + std::to_string(link_resets) + ", seen " +

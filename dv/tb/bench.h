@@ -3,6 +3,7 @@
 #include <chrono>
 #include <cstdint>
 #include <functional>
+#include <map>
 #include <memory>
 #include <random>
 #include <stdexcept>
@@ -32,6 +33,15 @@ class TestAbort : public std::runtime_error {
   using std::runtime_error::runtime_error;
 };
 
+// Strobes of one crossing, whose predicted phase-0 cycle is s
+enum class StrobeError {
+  kNone,
+  kMissing,  // none in s, the next in s + 2
+  kEarly,    // the next crossing's strobe in s + 1
+  kLate,     // none in s, one in s + 1 and every second cycle after
+  kExtra,    // a further strobe in s + 1, the regular ones go on from s + 2
+};
+
 struct ChipSetup {
   int latency = 480;
   int before = 1;
@@ -57,6 +67,11 @@ class Bench {
   void assert_reset() { reset_requested_ = true; }
   void release_reset(bool in_phase1 = false);
   void set_reset_noise(bool noise) { reset_noise_ = noise; }
+  void pulse_reset(bool in_phase1);  // i_rst_n low for one cycle of the next crossing
+  std::function<void(Bench&)> on_reset;  // runs as the model restarts
+
+  // STROBE ERRORS, by crossing since reset
+  void strobe_error(uint64_t crossing, StrobeError kind) { strobe_errors_[crossing] = kind; }
 
   // TIME
   void step();
@@ -101,7 +116,7 @@ class Bench {
   static int scl_period;
 
   // Harness rules that tests relax for the cases they create
-  bool expect_no_strobe_errors = true;
+  bool expect_no_strobe_errors = true;  // other than those the bench puts in
   bool upsets_injected = false;
 
   // A flip can break an invariant that the design asserts on its own state, for example a
@@ -143,6 +158,7 @@ class Bench {
   bool internal_reset_ = false;
   bool reset_requested_ = false;
   int release_phase_ = -1;
+  bool pulse_phase1_ = false;
   bool reset_noise_ = false;
   bool reset_output_reported_ = false;
   bool was_functional_ = false;
@@ -151,6 +167,7 @@ class Bench {
   bool first_slot_ = true;
 
   std::vector<uint64_t> strobe_cycles_;  // by crossing since reset
+  std::map<uint64_t, StrobeError> strobe_errors_;
 
   uint64_t last_valid_cycle_ = 0;
   uint16_t last_word_ = 0;
