@@ -74,9 +74,19 @@ Weaknesses
 * A probe fault in the trigger FIFO (a sweep write-back without the occupancy check at write time)
   is not caught by the matcher testbench, because no test pops an entry that needs repair between
   the sweep's check and its write-back. It is not a row of the mutant table.
-* The top-level harness drives a regular strobe and complete I2C byte pairs, so strobe errors, an
-  incomplete register pair and a START or STOP inside a byte are tested only in the unit
-  testbenches.
+* The top-level harness drives complete I2C byte pairs, so an incomplete register pair and a START
+  or STOP inside a byte are tested only in the unit testbenches.
+* A strobe error that makes crossing ``x`` three or four cycles long lets the hits of crossings
+  ``x - 2`` to ``x`` reach the ring before the index entry of their crossing + ``D`` is written.
+  The collector's assertion ``a_write_not_early`` fires, and a window that starts at one of these
+  crossings misses that crossing's hits without a flag. The top-level tests ``strobe_extra`` and
+  ``strobe_late`` show both. ``strobe_errors_random`` fails on the assertion alone, because none of
+  its windows starts at such a crossing. All three are known failures.
+* A one-cycle low pulse on ``i_rst_n`` gives one cycle of internal reset, in which the link word
+  takes the idle word. The framer's ``a_word_changes_in_slot`` and the top level's
+  ``a_link_word_in_slot`` fail in the first cycle after it, at 320 and at 1,280 Mb/s and with the
+  pulse in either strobe phase. The frames and registers after the reset are right. The
+  top-level tests ``reset_pulse_320`` and ``reset_pulse_1280`` are known failures.
 * The model and the harness are inexact in places no current test reaches. The model clears
   every counter at a CLEAR as if its events showed four cycles after their strobe, while
   COUNTER[26] shows them nine cycles after. It judges a crossing's self-trigger count in the

@@ -2,6 +2,7 @@
 #include "tests_errors.h"
 #include "tests_release.h"
 #include "tests_soak.h"
+#include "tests_strobe.h"
 
 #include <algorithm>
 #include <cinttypes>
@@ -868,6 +869,11 @@ const std::vector<TestCase>& test_cases() {
       {"link_reset_resent", 416, 1000000, false, link_reset_resent},
       {"orbit_length_write", 417, 1000000, false, orbit_length_write},
       {"target_busy_seed20", 20, 4000000, false, target_busy_seed20},
+      {"strobe_extra", 501, 1000000, false, strobe_extra},
+      {"strobe_late", 502, 1000000, false, strobe_late},
+      {"strobe_errors_random", 503, 2000000, false, strobe_errors_random},
+      {"reset_pulse_320", 504, 2000000, false, reset_pulse_320},
+      {"reset_pulse_1280", 505, 2000000, false, reset_pulse_1280},
       {"burst_absorbed_long", 308, 12000000, true, burst_absorbed_long},
       {"upsets_long", 212, 7000000, true, upsets_long},
   };
