@@ -216,7 +216,7 @@ Top-level tests are named as in ``dv/tb``, unit tests by their testbench and tes
      - top-level ``bc0_off_orbit``, timing testbench
    * - Counter 18, strobe error
      - ``fv_steps_cover.strobe_error``
-     - timing testbench only
+     - top-level ``strobe_extra``, ``strobe_late`` and ``strobe_errors_random``, timing testbench
    * - Counter 19, dropped hits
      - ``fv_steps_cover.dropped_hits``
      - top-level ``ring_overflow``, ring ``ring_full``
@@ -255,7 +255,7 @@ Top-level tests are named as in ``dv/tb``, unit tests by their testbench and tes
      - top-level ``bc0_off_orbit``, I2C testbench
    * - STATUS bit 1, strobe error
      - ``fv_status_counters_cover.sticky_strobe_error``
-     - I2C testbench only
+     - top-level ``strobe_extra``, ``strobe_late`` and ``strobe_errors_random``, I2C testbench
    * - STATUS bit 2, command error
      - ``fv_status_counters_cover.sticky_command_error``
      - top-level ``command_errors``, I2C testbench
@@ -659,6 +659,16 @@ values from the register header, the specification or the transaction-level mode
    * - The BCID wraps after the ``ORBIT_LENGTH`` written last, raised or lowered above the current
        BCID, and off-orbit BC0s are judged on that length
      - ``orbit_length_write``
+   * - A strobe error lengthens its crossing, whose hits are those presented in the predicted
+       phase-0 cycle, and each window holds them with no flag. A strobe in a predicted phase-1
+       cycle comes with inputs that are ignored, and counter 18 and ``STATUS`` bit 1 count every
+       unexpected and missing strobe (fails at present, listed in the known failures)
+     - ``strobe_extra``, ``strobe_late`` and ``strobe_errors_random``
+   * - A one-cycle low pulse on ``i_rst_n`` in mid-frame gives one cycle of internal reset with
+       the outputs of reset and no assertion, the target takes a write that starts in the first
+       cycle after it, and the link and the frames start again as after any reset (fails at
+       present, listed in the known failures)
+     - ``reset_pulse_320`` and ``reset_pulse_1280``
 
 Results
 -------
