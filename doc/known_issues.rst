@@ -2,8 +2,12 @@ Known issues
 ============
 
 Each entry is one line and its reason. A top-level test that fails stays in the suite and is listed
-in ``dv/tb/known_failures.txt``, which the top-level runner reports without failing CI. A name of
-the form ``TEST/SEED`` there matches only a run of the seed sweep (``make -f dv/tb/top.mk soak``).
+in ``dv/tb/known_failures.txt``. Each line there gives the test name and then a stable part of the
+text of an error the test reports, and a test with several such errors has a line for each. A name
+of the form ``TEST/SEED`` matches only a run of the seed sweep (``make -f dv/tb/top.mk soak``). The
+runner reports a listed run as a known failure, without failing CI, only when every error of the
+run contains one of its texts. Any other error fails the suite, and so does a design assertion that
+stops the simulation, the cycle watchdog, a crash or a time-out of the run.
 
 Missed targets
 --------------
@@ -114,7 +118,7 @@ Cluster engine
 --------------
 
 The entries below are those of the cluster engine. Its top-level suite lists its known failures in
-``dv/cluster/tb/known_failures.txt``, which the suite reports without failing CI.
+``dv/cluster/tb/known_failures.txt``, in the same form and under the same rule.
 
 * Three hits of one pixel in one crossing next to a seed, which the readout chip never sends, give
   a record whose TOT sum the specification leaves undefined. The engine counts one of the three

@@ -120,6 +120,7 @@ double Bench::seconds() const {
 
 void Bench::error(const std::string& text) {
   ++errors_;
+  if (on_error) on_error(text);
   if (reported_ < kMaxReported) {
     std::printf("  ERROR %s, crossing %" PRIu64 ", cycle %" PRIu64 ": %s\n", name_.c_str(),
                 crossing(), cycle_, text.c_str());

@@ -90,6 +90,7 @@ class Bench {
   }
   int errors() const { return errors_; }
   const std::string& name() const { return name_; }
+  std::function<void(const std::string&)> on_error;  // sees every error, shown or not
 
   uint64_t crossing() const { return model.crossings(); }
   uint64_t cycle() const { return cycle_; }

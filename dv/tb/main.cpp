@@ -7,13 +7,12 @@
 #include <ctime>
 #include <cstdlib>
 #include <cstring>
-#include <fstream>
 #include <map>
-#include <set>
 #include <sstream>
 #include <string>
 #include <vector>
 
+#include "known_failures.h"
 #include "tests.h"
 #include "verilated.h"
 
@@ -23,40 +22,19 @@ constexpr const char* kKnownFailures = "dv/tb/known_failures.txt";
 
 void usage() {
   std::printf(
-      "usage: Vfv_roc_top [-v] [-j JOBS] [--scl-period CYCLES] [--known-fail NAME,...]\n"
+      "usage: Vfv_roc_top [-v] [-j JOBS] [--scl-period CYCLES] [--known-fail 'NAME TEXT']\n"
       "                   [--known-failures FILE] [--seed N | --seeds A-B,C,...] [--targets]\n"
       "                   [all | extended | TEST...]\n"
-      "With no test named the default suite runs. A known failure is run and reported but does\n"
-      "not fail the run; the names come from --known-fail and from %s.\n"
+      "With no test named the default suite runs. A known failure names a test and a part of the\n"
+      "text of an error it reports, one entry a line in %s or one per --known-fail.\n"
+      "A run of a known failure does not fail the suite when every error it reports contains\n"
+      "the text of one of its entries.\n"
       "--seed runs every selected test with seed N in place of its own, and --seeds runs it once\n"
       "for each seed listed. Such a run is named TEST/SEED, and a known failure may name either.\n"
       "tests:\n",
       kKnownFailures);
   for (const tb::TestCase& test : tb::test_cases())
     std::printf("  %-20s%s\n", test.name.c_str(), test.extended ? " (extended)" : "");
-}
-
-void add_names(const std::string& list, std::set<std::string>& names) {
-  std::stringstream stream(list);
-  std::string name;
-  while (std::getline(stream, name, ','))
-    if (!name.empty()) names.insert(name);
-}
-
-// one name a line; blank lines and lines starting with # are skipped
-bool read_known(const std::string& path, bool required, std::set<std::string>& names) {
-  std::ifstream file(path);
-  if (!file) {
-    if (required) std::printf("cannot read %s\n", path.c_str());
-    return !required;
-  }
-  std::string line;
-  while (std::getline(file, line)) {
-    line.erase(0, line.find_first_not_of(" \t"));
-    line.erase(line.find_last_not_of(" \t\r") + 1);
-    if (!line.empty() && line[0] != '#') names.insert(line);
-  }
-  return true;
 }
 
 // A sweep gives ranges and single seeds, for example 1-20,37.
@@ -85,16 +63,27 @@ struct Run {
   const tb::TestCase* test;
   uint64_t seed;
   std::string name;  // TEST/SEED when a seed is given on the command line
+  std::vector<std::string> known;  // error texts of its known-failure entries
 };
 
-bool run_test(const Run& run, bool verbose, uint64_t* cycles) {
+enum class Outcome : int32_t { kNone, kPass, kFail, kKnown };
+
+// what a child leaves for the runner
+struct Slot {
+  uint64_t cycles;
+  Outcome outcome;
+};
+
+Outcome run_test(const Run& run, bool verbose, uint64_t* cycles) {
   const tb::TestCase& test = *run.test;
   std::printf("RUN  %s (seed %llu)\n", run.name.c_str(), static_cast<unsigned long long>(run.seed));
   std::fflush(stdout);
   std::clock_t started = std::clock();
+  common::ErrorSorter sorter(run.known);
   tb::Bench bench(test.name, run.seed, test.max_cycles);
   bench.checker.verbose = verbose;
   bench.upsets.verbose = verbose;
+  bench.on_error = [&sorter](const std::string& text) { sorter.error(text); };
   try {
     test.body(bench);
   } catch (const tb::TestAbort& abort) {
@@ -107,8 +96,10 @@ bool run_test(const Run& run, bool verbose, uint64_t* cycles) {
   std::printf("%s %s, %d errors, %llu cycles, %.1f s (%.1f s CPU)\n", passed ? "PASS" : "FAIL",
               run.name.c_str(), bench.errors(), static_cast<unsigned long long>(bench.cycle()),
               bench.seconds(), cpu);
+  sorter.print(stdout);
   std::fflush(stdout);
-  return passed;
+  if (passed) return Outcome::kPass;
+  return sorter.known() ? Outcome::kKnown : Outcome::kFail;
 }
 
 void list_targets() {
@@ -129,21 +120,24 @@ void copy_out(FILE* file) {
 
 // Every test runs in a child process of its own, so a crash fails that test alone and up to
 // JOBS tests run at once. The output of a test is held until it ends. The children return their
-// cycle counts through a shared page, and the total is left at 0 if there is none.
-std::map<std::string, bool> run_tests(const std::vector<Run>& selected, int jobs, bool verbose,
-                                      uint64_t& total_cycles) {
+// cycle counts and outcomes through a shared page, and the total is left at 0 if there is none.
+// A known failure is taken only from a child that exited with status 1 after writing it, so a
+// crash, an exit from inside the simulator or a lost page fails the run.
+std::map<std::string, Outcome> run_tests(const std::vector<Run>& selected, int jobs, bool verbose,
+                                         uint64_t& total_cycles) {
   struct Child {
     const Run* run;
     FILE* output;
+    size_t slot;
   };
   std::map<pid_t, Child> running;
-  std::map<std::string, bool> results;
+  std::map<std::string, Outcome> results;
   size_t next = 0;
-  size_t length = std::max<size_t>(1, selected.size()) * sizeof(uint64_t);
+  size_t length = std::max<size_t>(1, selected.size()) * sizeof(Slot);
   void* shared = mmap(nullptr, length, PROT_READ | PROT_WRITE, MAP_SHARED | MAP_ANONYMOUS, -1, 0);
-  std::vector<uint64_t> local(selected.size(), 0);
-  uint64_t* cycles = shared == MAP_FAILED ? local.data() : static_cast<uint64_t*>(shared);
-  std::fill(cycles, cycles + selected.size(), 0);
+  std::vector<Slot> local(selected.size());
+  Slot* slots = shared == MAP_FAILED ? local.data() : static_cast<Slot*>(shared);
+  std::fill(slots, slots + selected.size(), Slot{0, Outcome::kNone});
 
   while (next < selected.size() || !running.empty()) {
     while (next < selected.size() && static_cast<int>(running.size()) < jobs) {
@@ -155,17 +149,18 @@ std::map<std::string, bool> run_tests(const std::vector<Run>& selected, int jobs
       if (pid == 0) {
         dup2(fileno(output), STDOUT_FILENO);
         dup2(fileno(output), STDERR_FILENO);
-        bool passed = run_test(*run, verbose, &cycles[slot]);
+        Outcome outcome = run_test(*run, verbose, &slots[slot].cycles);
+        slots[slot].outcome = outcome;
         std::fflush(stdout);
         std::fflush(stderr);
-        _exit(passed ? 0 : 1);
+        _exit(outcome == Outcome::kPass ? 0 : 1);
       }
       if (pid < 0) {
         if (output) std::fclose(output);
-        results[run->name] = run_test(*run, verbose, &cycles[slot]);
+        results[run->name] = run_test(*run, verbose, &slots[slot].cycles);
         continue;
       }
-      running[pid] = Child{run, output};
+      running[pid] = Child{run, output, slot};
     }
     if (running.empty()) continue;
 
@@ -174,15 +169,21 @@ std::map<std::string, bool> run_tests(const std::vector<Run>& selected, int jobs
     auto it = running.find(pid);
     if (it == running.end()) continue;
     copy_out(it->second.output);
-    bool passed = WIFEXITED(status) && WEXITSTATUS(status) == 0;
+    bool exited = WIFEXITED(status);
+    Outcome outcome = Outcome::kFail;
+    bool marked_known = slots[it->second.slot].outcome == Outcome::kKnown;
+    if (exited && WEXITSTATUS(status) == 0)
+      outcome = Outcome::kPass;
+    else if (exited && WEXITSTATUS(status) == 1 && marked_known)
+      outcome = Outcome::kKnown;
     if (WIFSIGNALED(status))
       std::printf("FAIL %s, ended by signal %d\n", it->second.run->name.c_str(), WTERMSIG(status));
-    results[it->second.run->name] = passed;
+    results[it->second.run->name] = outcome;
     running.erase(it);
   }
   total_cycles = 0;
   if (shared == MAP_FAILED) return results;
-  for (size_t slot = 0; slot < selected.size(); ++slot) total_cycles += cycles[slot];
+  for (size_t slot = 0; slot < selected.size(); ++slot) total_cycles += slots[slot].cycles;
   munmap(shared, length);
   return results;
 }
@@ -191,7 +192,7 @@ std::map<std::string, bool> run_tests(const std::vector<Run>& selected, int jobs
 
 int main(int argc, char** argv) {
   std::vector<std::string> names;
-  std::set<std::string> known;
+  common::KnownFailures known;
   std::string known_file = kKnownFailures;
   bool known_file_given = false;
   bool verbose = false;
@@ -208,7 +209,12 @@ int main(int argc, char** argv) {
     } else if (argument == "--scl-period" && has_value) {
       tb::Bench::scl_period = std::atoi(argv[++index]);
     } else if (argument == "--known-fail" && has_value) {
-      add_names(argv[++index], known);
+      std::string problem;
+      if (!known.add(argv[++index], &problem)) {
+        std::printf("%s\n", problem.c_str());
+        std::printf("0 passed, 1 failed\n");
+        return 1;
+      }
     } else if (argument == "--known-failures" && has_value) {
       known_file = argv[++index];
       known_file_given = true;
@@ -231,7 +237,7 @@ int main(int argc, char** argv) {
       names.push_back(argument);
     }
   }
-  if (!read_known(known_file, known_file_given, known)) {
+  if (!known.read(known_file, known_file_given)) {
     std::printf("0 passed, 1 failed\n");
     return 1;
   }
@@ -254,7 +260,7 @@ int main(int argc, char** argv) {
       return 1;
     }
   }
-  for (const std::string& name : known) {
+  for (const std::string& name : known.names()) {
     bool exists = false;
     std::string test_name = name.substr(0, name.find('/'));
     for (const tb::TestCase& test : tb::test_cases()) exists |= test.name == test_name;
@@ -264,26 +270,27 @@ int main(int argc, char** argv) {
   std::vector<Run> runs;
   for (const tb::TestCase* test : selected) {
     if (seeds.empty()) {
-      runs.push_back(Run{test, test->seed, test->name});
+      runs.push_back(Run{test, test->seed, test->name, known.texts(test->name, test->name)});
       continue;
     }
-    for (uint64_t seed : seeds)
-      runs.push_back(Run{test, seed, test->name + "/" + std::to_string(seed)});
+    for (uint64_t seed : seeds) {
+      std::string name = test->name + "/" + std::to_string(seed);
+      runs.push_back(Run{test, seed, name, known.texts(name, test->name)});
+    }
   }
 
   uint64_t cycles = 0;
-  std::map<std::string, bool> results = run_tests(runs, jobs, verbose, cycles);
+  std::map<std::string, Outcome> results = run_tests(runs, jobs, verbose, cycles);
 
   // SUMMARY
   int passed = 0, failed = 0;
   std::vector<std::string> known_failed, known_passed, unexpected;
   for (const Run& run : runs) {
-    bool pass = results[run.name];
-    bool is_known = known.count(run.name) > 0 || known.count(run.test->name) > 0;
-    if (pass) {
+    Outcome outcome = results[run.name];
+    if (outcome == Outcome::kPass) {
       ++passed;
-      if (is_known) known_passed.push_back(run.name);
-    } else if (is_known) {
+      if (!run.known.empty()) known_passed.push_back(run.name);
+    } else if (outcome == Outcome::kKnown) {
       known_failed.push_back(run.name);
     } else {
       ++failed;

@@ -128,6 +128,7 @@ double Bench::seconds() const {
 void Bench::error(const std::string& text) {
   static const bool stop_at_first = std::getenv("FV_STOP_AT_FIRST_ERROR") != nullptr;
   ++errors_;
+  if (on_error) on_error(text);
   if (errors_ <= kMaxReported)
     std::printf("  ERROR %s, cycle %" PRIu64 ": %s\n", name_.c_str(), cycle_, text.c_str());
   else if (errors_ == kMaxReported + 1)

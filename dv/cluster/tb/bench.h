@@ -2,6 +2,7 @@
 
 #include <chrono>
 #include <cstdint>
+#include <functional>
 #include <map>
 #include <memory>
 #include <random>
@@ -143,6 +144,7 @@ class Bench {
   // ERRORS
   void error(const std::string& text);
   int errors() const { return errors_; }
+  std::function<void(const std::string&)> on_error;  // sees every error, shown or not
   uint64_t cycle() const { return cycle_; }
   void print_summary() const;
   double seconds() const;

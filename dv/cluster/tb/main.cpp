@@ -1,3 +1,4 @@
+#include <sys/mman.h>
 #include <sys/wait.h>
 #include <unistd.h>
 
@@ -5,13 +6,11 @@
 #include <cstdio>
 #include <cstdlib>
 #include <ctime>
-#include <fstream>
 #include <map>
-#include <set>
-#include <sstream>
 #include <string>
 #include <vector>
 
+#include "known_failures.h"
 #include "tests.h"
 #include "verilated.h"
 
@@ -23,37 +22,27 @@ void usage() {
   std::printf(
       "usage: Vfv_cluster_top [-v] [-j JOBS] [--seed N] [--known-failures FILE] [--targets]\n"
       "                       [all | extended | TEST...]\n"
-      "With no test named the default suite runs. A known failure is run and reported but does\n"
-      "not fail the run. Each line of %s names a test, then gives the reason.\n"
+      "With no test named the default suite runs. Each line of %s names a\n"
+      "known failure, then gives a part of the text of an error it reports. A known failure does\n"
+      "not fail the suite when every error it reports contains the text of one of its lines.\n"
       "tests:\n",
       kKnownFailures);
   for (const ctb::TestCase& test : ctb::test_cases())
     std::printf("  %-24s%s\n", test.name.c_str(), test.extended ? " (extended)" : "");
 }
 
-// the first word of each line; blank lines and lines starting with # are skipped
-bool read_known(const std::string& path, bool required, std::set<std::string>& names) {
-  std::ifstream file(path);
-  if (!file) {
-    if (required) std::printf("cannot read %s\n", path.c_str());
-    return !required;
-  }
-  std::string line;
-  while (std::getline(file, line)) {
-    std::stringstream stream(line);
-    std::string name;
-    if (stream >> name && name[0] != '#') names.insert(name);
-  }
-  return true;
-}
+enum class Outcome : int32_t { kNone, kPass, kFail, kKnown };
 
-bool run_test(const ctb::TestCase& test, uint64_t seed, bool verbose) {
+Outcome run_test(const ctb::TestCase& test, uint64_t seed, bool verbose,
+                 const std::vector<std::string>& known) {
   std::printf("RUN  %s (seed %llu)\n", test.name.c_str(), static_cast<unsigned long long>(seed));
   std::fflush(stdout);
   std::clock_t started = std::clock();
+  common::ErrorSorter sorter(known);
   ctb::Bench bench(test.name, seed, test.max_cycles);
   bench.checker.verbose = verbose;
   bench.upsets.verbose = verbose;
+  bench.on_error = [&sorter](const std::string& text) { sorter.error(text); };
   try {
     test.body(bench);
   } catch (const ctb::TestAbort& abort) {
@@ -65,8 +54,10 @@ bool run_test(const ctb::TestCase& test, uint64_t seed, bool verbose) {
   std::printf("%s %s, %d errors, %llu cycles, %.1f s (%.1f s CPU)\n", passed ? "PASS" : "FAIL",
               test.name.c_str(), bench.errors(), static_cast<unsigned long long>(bench.cycle()),
               bench.seconds(), cpu);
+  sorter.print(stdout);
   std::fflush(stdout);
-  return passed;
+  if (passed) return Outcome::kPass;
+  return sorter.known() ? Outcome::kKnown : Outcome::kFail;
 }
 
 void copy_out(FILE* file) {
@@ -80,36 +71,50 @@ void copy_out(FILE* file) {
 }
 
 // Each test runs in a child process, up to JOBS at once, and its output is shown when it ends.
-std::map<std::string, bool> run_tests(const std::vector<const ctb::TestCase*>& selected,
-                                      int jobs, bool verbose, const uint64_t* seed) {
+// A child leaves its outcome in a shared page, and a known failure is taken only from a child
+// that exited with status 1 after writing it, so a crash, an exit from inside the simulator or
+// a lost page fails the run.
+std::map<std::string, Outcome> run_tests(const std::vector<const ctb::TestCase*>& selected,
+                                         int jobs, bool verbose, const uint64_t* seed,
+                                         const common::KnownFailures& known) {
   struct Child {
     const ctb::TestCase* test;
     FILE* output;
+    size_t slot;
   };
   std::map<pid_t, Child> running;
-  std::map<std::string, bool> results;
+  std::map<std::string, Outcome> results;
   size_t next = 0;
+  size_t length = std::max<size_t>(1, selected.size()) * sizeof(Outcome);
+  void* shared = mmap(nullptr, length, PROT_READ | PROT_WRITE, MAP_SHARED | MAP_ANONYMOUS, -1, 0);
+  std::vector<Outcome> local(selected.size());
+  Outcome* outcomes = shared == MAP_FAILED ? local.data() : static_cast<Outcome*>(shared);
+  std::fill(outcomes, outcomes + selected.size(), Outcome::kNone);
+
   while (next < selected.size() || !running.empty()) {
     while (next < selected.size() && static_cast<int>(running.size()) < jobs) {
-      const ctb::TestCase* test = selected[next++];
+      size_t slot = next++;
+      const ctb::TestCase* test = selected[slot];
       uint64_t test_seed = seed ? *seed : test->seed;
+      std::vector<std::string> texts = known.texts(test->name, test->name);
       FILE* output = std::tmpfile();
       std::fflush(stdout);
       pid_t pid = output ? fork() : -1;
       if (pid == 0) {
         dup2(fileno(output), STDOUT_FILENO);
         dup2(fileno(output), STDERR_FILENO);
-        bool passed = run_test(*test, test_seed, verbose);
+        Outcome outcome = run_test(*test, test_seed, verbose, texts);
+        outcomes[slot] = outcome;
         std::fflush(stdout);
         std::fflush(stderr);
-        _exit(passed ? 0 : 1);
+        _exit(outcome == Outcome::kPass ? 0 : 1);
       }
       if (pid < 0) {
         if (output) std::fclose(output);
-        results[test->name] = run_test(*test, test_seed, verbose);
+        results[test->name] = run_test(*test, test_seed, verbose, texts);
         continue;
       }
-      running[pid] = Child{test, output};
+      running[pid] = Child{test, output, slot};
     }
     if (running.empty()) continue;
     int status = 0;
@@ -119,9 +124,16 @@ std::map<std::string, bool> run_tests(const std::vector<const ctb::TestCase*>& s
     copy_out(it->second.output);
     if (WIFSIGNALED(status))
       std::printf("FAIL %s, ended by signal %d\n", it->second.test->name.c_str(), WTERMSIG(status));
-    results[it->second.test->name] = WIFEXITED(status) && WEXITSTATUS(status) == 0;
+    bool exited = WIFEXITED(status);
+    Outcome outcome = Outcome::kFail;
+    if (exited && WEXITSTATUS(status) == 0)
+      outcome = Outcome::kPass;
+    else if (exited && WEXITSTATUS(status) == 1 && outcomes[it->second.slot] == Outcome::kKnown)
+      outcome = Outcome::kKnown;
+    results[it->second.test->name] = outcome;
     running.erase(it);
   }
+  if (shared != MAP_FAILED) munmap(shared, length);
   return results;
 }
 
@@ -135,7 +147,7 @@ std::string join(const std::vector<std::string>& names) {
 
 int main(int argc, char** argv) {
   std::vector<std::string> names;
-  std::set<std::string> known;
+  common::KnownFailures known;
   std::string known_file = kKnownFailures;
   bool known_file_given = false;
   bool verbose = false;
@@ -171,7 +183,7 @@ int main(int argc, char** argv) {
     bench.upsets.list(stdout);
     return 0;
   }
-  if (!read_known(known_file, known_file_given, known)) {
+  if (!known.read(known_file, known_file_given)) {
     std::printf("0 passed, 1 failed\n");
     return 1;
   }
@@ -194,25 +206,24 @@ int main(int argc, char** argv) {
       return 1;
     }
   }
-  for (const std::string& name : known) {
+  for (const std::string& name : known.names()) {
     bool exists = false;
     for (const ctb::TestCase& test : ctb::test_cases()) exists |= test.name == name;
     if (!exists) std::printf("known failure %s names no test\n", name.c_str());
   }
 
-  std::map<std::string, bool> results =
-      run_tests(selected, jobs, verbose, seed_given ? &seed : nullptr);
+  std::map<std::string, Outcome> results =
+      run_tests(selected, jobs, verbose, seed_given ? &seed : nullptr, known);
 
   // SUMMARY
   int passed = 0, failed = 0;
   std::vector<std::string> known_failed, known_passed, unexpected;
   for (const ctb::TestCase* test : selected) {
-    bool pass = results[test->name];
-    bool is_known = known.count(test->name) > 0;
-    if (pass) {
+    Outcome outcome = results[test->name];
+    if (outcome == Outcome::kPass) {
       ++passed;
-      if (is_known) known_passed.push_back(test->name);
-    } else if (is_known) {
+      if (!known.texts(test->name, test->name).empty()) known_passed.push_back(test->name);
+    } else if (outcome == Outcome::kKnown) {
       known_failed.push_back(test->name);
     } else {
       ++failed;
