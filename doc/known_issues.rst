@@ -154,9 +154,10 @@ The entries below are those of the cluster engine. Its top-level suite lists its
 * The three CAM banks take most of the engine's area (about 73,000 of the engine's 291,000 cells
   each after synthesis).
 * The receiver's hit count saturates at 4,095. A frame of 4,096 hits or more whose trailer
-  counts 4,095 and whose CRC is good would be taken as complete, where the specification requires
-  the count to equal the hits received. The readout chip never sends such a frame, and no test
-  sends one.
+  counts 4,095 and whose CRC is good is taken as complete, where the specification requires the
+  count to equal the hits received. The readout chip never sends such a frame. The top-level test
+  ``hit_count_4096`` sends one and fails, because the frame leaves with status ``0x1800``
+  (truncated and overfull, without bit 10) and counter 2 stays at 0.
 * Mutant rows C1-22 and C1-24 (reset values of the reader's ``reads_left`` and ``l1id``) stay
   waived. Each field is loaded before it is first read, so no test can kill them. An equivalence
   proof in the form of row C1-28 fails on the triplicated register's partitions, because the

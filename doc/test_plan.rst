@@ -741,6 +741,9 @@ commit lands between read and write-back.
    * - CRC and hit-count mismatch, a header and a sync word inside a frame, hit and trailer words
        outside a frame, unknown words, and idle or unknown words at an item start
      - ``input_errors``, ``flipped_hit_header``, ``registers``
+   * - A frame of 4,096 hits whose trailer counts 4,095 and whose CRC matches, kept with the
+       input-error flag (fails at present, listed in the known failures)
+     - ``hit_count_4096``
    * - Words while the receiver is disarmed, a header of L1ID 0 inside a frame (also after L1ID
        4,095), an unknown word at the first item start, and idle and sync words after a fill word
      - ``receiver_kinds``

@@ -358,6 +358,23 @@ void input_errors(Bench& bench) {
   bench.finish();
 }
 
+// The trailer's 12-bit count can never equal 4,096 hits received, so the frame fails its count
+// check. The store keeps only the first hits, and the frame is also truncated and overfull.
+void hit_count_4096(Bench& bench) {
+  constexpr int kHits = 4096;
+  begin(bench);
+  InputFrame frame = empty_frame(bench, 0);
+  frame.before = 7;
+  frame.after = 7;
+  for (int index = 0; index < kHits; ++index) {
+    int pixel = index % kPixels;
+    frame.hits.push_back(bench.hits.hit(frame, pixel / kRows, pixel % kRows, index / kPixels));
+  }
+  frame.count_error = -1;  // trailer counts 4,095
+  send_and_wait(bench, frame, 100);
+  bench.finish();
+}
+
 void stray_after_reset(Bench& bench) {
   begin(bench);
   for (int round = 0; round < 3; ++round) {
@@ -581,6 +598,7 @@ void add_corner_tests(std::vector<TestCase>& tests) {
       {"time_cut_edges", 66, 800000, false, time_cut_edges},
       {"pixel_two_crossings", 67, 400000, false, pixel_two_crossings},
       {"input_errors", 68, 400000, false, input_errors},
+      {"hit_count_4096", 77, 400000, false, hit_count_4096},
       {"stray_after_reset", 69, 400000, false, stray_after_reset},
       {"overfull", 70, 400000, false, overfull},
       {"full_store", 71, 400000, false, full_store},
