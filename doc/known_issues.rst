@@ -2,8 +2,12 @@ Known issues
 ============
 
 Each entry is one line and its reason. A top-level test that fails stays in the suite and is listed
-in ``dv/tb/known_failures.txt``, which the top-level runner reports without failing CI. A name of
-the form ``TEST/SEED`` there matches only a run of the seed sweep (``make -f dv/tb/top.mk soak``).
+in ``dv/tb/known_failures.txt``. Each line there gives the test name and then a stable part of the
+text of an error the test reports, and a test with several such errors has a line for each. A name
+of the form ``TEST/SEED`` matches only a run of the seed sweep (``make -f dv/tb/top.mk soak``). The
+runner reports a listed run as a known failure, without failing CI, only when every error of the
+run contains one of its texts. Any other error fails the suite, and so does a design assertion that
+stops the simulation, the cycle watchdog, a crash or a time-out of the run.
 
 Missed targets
 --------------
@@ -124,7 +128,7 @@ Cluster engine
 --------------
 
 The entries below are those of the cluster engine. Its top-level suite lists its known failures in
-``dv/cluster/tb/known_failures.txt``, which the suite reports without failing CI.
+``dv/cluster/tb/known_failures.txt``, in the same form and under the same rule.
 
 * Three hits of one pixel in one crossing next to a seed, which the readout chip never sends, give
   a record whose TOT sum the specification leaves undefined. The engine counts one of the three
@@ -160,9 +164,10 @@ The entries below are those of the cluster engine. Its top-level suite lists its
 * The three CAM banks take most of the engine's area (about 73,000 of the engine's 291,000 cells
   each after synthesis).
 * The receiver's hit count saturates at 4,095. A frame of 4,096 hits or more whose trailer
-  counts 4,095 and whose CRC is good would be taken as complete, where the specification requires
-  the count to equal the hits received. The readout chip never sends such a frame, and no test
-  sends one.
+  counts 4,095 and whose CRC is good is taken as complete, where the specification requires the
+  count to equal the hits received. The readout chip never sends such a frame. The top-level test
+  ``hit_count_4096`` sends one and fails, because the frame leaves with status ``0x1800``
+  (truncated and overfull, without bit 10) and counter 2 stays at 0.
 * Mutant rows C1-22 and C1-24 (reset values of the reader's ``reads_left`` and ``l1id``) stay
   waived. Each field is loaded before it is first read, so no test can kill them. An equivalence
   proof in the form of row C1-28 fails on the triplicated register's partitions, because the
