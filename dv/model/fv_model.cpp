@@ -1,6 +1,7 @@
 #include "fv_model.h"
 
 #include <algorithm>
+#include <limits>
 
 namespace fv {
 
@@ -229,6 +230,10 @@ void Model::reset() {
   for (auto& flags : history_flags_) flags.reset();
   history_crossing_.fill(-1);
 
+  retire_limit_ = -kTagModulus;
+  retired_at_.fill(0);
+  holders_.clear();
+
   expected_.clear();
   open_frames_.clear();
   sequence_ = 0;
@@ -355,6 +360,52 @@ void Model::collect(ExpectedFrame& expected, int64_t crossing) const {
     expected.frame.hits[column_quadrant(hit.column)].push_back(hit);
 }
 
+// RETIREMENT
+// R follows the registers as time passes and the limit never moves back, so a latency increase
+// leaves the windows that were older than the old R retired.
+void Model::advance_retirement() {
+  int64_t now = static_cast<int64_t>(count_);
+  int retention = config_.latency + config_.before + config_.after + search_late_bound_ +
+                  kReadoutDelay + 2;
+  int64_t limit = now - retention;
+  if (limit <= retire_limit_) return;
+  int64_t from = std::max(retire_limit_, limit - kTagModulus);
+  for (int64_t crossing = from; crossing < limit; ++crossing)
+    retired_at_[modulo(crossing, kTagModulus)] = now;
+  retire_limit_ = limit;
+
+  while (!holders_.empty() && holders_.front().accept < now - 2 * kTagModulus) holders_.pop_front();
+}
+
+void Model::frame_done(int sequence, int64_t crossing) {
+  for (Holder& holder : holders_)
+    if (holder.sequence == sequence) holder.done = crossing;
+}
+
+// A window older than R can still be complete where retirement had not yet reached its first
+// crossing at acceptance, or where pending triggers held at or before that crossing from the time
+// the limit passed it until the acceptance.
+bool Model::held(const ExpectedFrame& expected) const {
+  constexpr int64_t kPending = std::numeric_limits<int64_t>::max();
+  int64_t first = expected.trigger_crossing - expected.frame.before;
+  int64_t kept_until = expected.retired_crossing + kRetireBand;
+  for (const Holder& holder : holders_) {
+    if (holder.sequence >= expected.sequence) break;
+    if (holder.hold > first || holder.accept - kRetireBand > kept_until) continue;
+    int64_t until = holder.done == kPending ? kPending : holder.done + kRetireBand;
+    kept_until = std::max(kept_until, until);
+  }
+  return kept_until >= expected.accept_crossing;
+}
+
+Expiry Model::expiry(const ExpectedFrame& expected) const {
+  int64_t first = expected.trigger_crossing - expected.frame.before;
+  if (first < 1) return Expiry::kRequired;
+  if (first >= expected.retire_limit + kRetireBand) return Expiry::kNone;
+  if (first >= expected.retire_limit - kRetireBand || held(expected)) return Expiry::kFree;
+  return Expiry::kRequired;
+}
+
 void Model::fill_open_frames() {
   int64_t now = static_cast<int64_t>(count_);
   std::vector<int> still_open;
@@ -404,6 +455,13 @@ void Model::accept(int type, int age) {
       now, trigger + config_.after + kReadoutDelay + search_late_bound_ + 1));
   expected.sequence = sequence_++;
 
+  int64_t first = trigger - config_.before;
+  expected.retire_limit = static_cast<int>(retire_limit_);
+  if (first < retire_limit_ && first >= retire_limit_ - kTagModulus)
+    expected.retired_crossing = static_cast<int>(retired_at_[modulo(first, kTagModulus)]);
+  holders_.push_back({expected.sequence, now, trigger - kHoldReach,
+                      std::numeric_limits<int64_t>::max()});
+
   int64_t last = trigger + config_.after;
   for (int64_t crossing = trigger - config_.before; crossing <= std::min(last, now); ++crossing)
     collect(expected, crossing);
@@ -423,6 +481,7 @@ void Model::crossing(const CrossingInput& in) {
   // search late bound
   if (lowering_countdown_ > 0 && --lowering_countdown_ == 0) search_late_bound_ = config_.late_bound;
   search_late_bound_ = std::max(search_late_bound_, config_.late_bound);
+  advance_retirement();
 
   // command decode
   DecodedCommand decoded = decode_command(in.command);

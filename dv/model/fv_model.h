@@ -76,6 +76,15 @@ constexpr int kSecondHitCrossings = 18;  // held hit read or found late within D
 constexpr int kExpiryAge = 960;
 constexpr int kCalibrationQueue = 4;  // calibration triggers scheduled at once
 
+// Retirement is served at least once every four crossings and lags by D, so within this many
+// crossings either side of the retention limit a window's expired flag is free. A quadrant that
+// reports the flag there may also lack the window's hits.
+constexpr int kRetireBand = 8;
+constexpr int kHoldReach = 7 + kReadoutDelay;  // crossings before T that a pending trigger may hold
+
+// expired flag of a frame that is not header-only
+enum class Expiry { kNone, kFree, kRequired };
+
 struct CrossingInput {
   std::array<bool, 256> hit{};
   std::array<int, 256> toa{}, tot{}, cal{};
@@ -90,6 +99,8 @@ struct ExpectedFrame {
   int latency = 0;           // LATENCY read with the command
   int search_late_bound = 0; // L_search at acceptance
   int sequence = 0;          // accepted triggers before this one since reset
+  int retire_limit = 0;      // every crossing before it was older than R at acceptance
+  int retired_crossing = 0;  // crossing in which the window's first crossing became older than R
 };
 
 int window_close_crossing(const ExpectedFrame& expected);
@@ -106,6 +117,12 @@ class Model {
 
   void crossing(const CrossingInput& in);
   std::deque<ExpectedFrame>& expected() { return expected_; }
+
+  // The checker reports the crossing in which each frame ended, which bounds how long its
+  // trigger held retirement back.
+  void frame_done(int sequence, int64_t crossing);
+  Expiry expiry(const ExpectedFrame& expected) const;
+  int64_t retire_limit() const { return retire_limit_; }
 
   int tag_now() const { return static_cast<int>(count_ % kTagModulus); }
   int bcid_now() const { return bcid_; }
@@ -145,6 +162,8 @@ class Model {
   void accept(int type, int age);
   void collect(ExpectedFrame& expected, int64_t crossing) const;
   void fill_open_frames();
+  void advance_retirement();
+  bool held(const ExpectedFrame& expected) const;
 
   Config config_;
   std::array<uint16_t, kCounterCount> counters_{};
@@ -167,6 +186,17 @@ class Model {
   std::array<std::vector<Hit>, kTagModulus> history_hits_;
   std::array<std::bitset<256>, kTagModulus> history_flags_;
   std::array<int64_t, kTagModulus> history_crossing_{};
+
+  // RETIREMENT
+  struct Holder {
+    int sequence;
+    int64_t accept;
+    int64_t hold;  // first crossing that the trigger may keep
+    int64_t done;  // crossing in which its frame ended
+  };
+  int64_t retire_limit_ = 0;
+  std::array<int64_t, kTagModulus> retired_at_{};  // by crossing, the crossing that retired it
+  std::deque<Holder> holders_;
 
   std::deque<ExpectedFrame> expected_;
   std::vector<int> open_frames_;  // sequence numbers of windows still reaching ahead

@@ -775,6 +775,104 @@ void test_close_and_search_bound() {
   check_equal(model.read_register(reg::kSearchLateBound), 0, "0 after the hold");
 }
 
+// RETIREMENT AND EXPIRY
+void test_retirement_band() {
+  // R = 106 + 3 + 3 + 8 + 3 + 2 = 125 until crossing 599, so the limit stays at 474 after the
+  // write of LATENCY 390 until crossing 883
+  Model model;
+  model.write_register(reg::kLatency, 106);
+  model.write_register(reg::kWindow, 0x33);
+  idle_until(model, 599);
+  check_equal(model.retire_limit(), 474, "limit under LATENCY 106");
+  model.write_register(reg::kLatency, 390);
+  idle_until(model, 700);
+  check_equal(model.retire_limit(), 474, "limit kept after the increase");
+
+  struct Case {
+    int crossing;  // of the L1A, first window crossing 393 before it
+    Expiry want;
+    const char* name;
+  };
+  const Case cases[] = {
+      {858, Expiry::kRequired, "first crossing 9 below the limit"},
+      {859, Expiry::kFree, "first crossing 8 below the limit"},
+      {874, Expiry::kFree, "first crossing 7 above the limit"},
+      {875, Expiry::kNone, "first crossing 8 above the limit"},
+  };
+  for (const Case& item : cases) {
+    at_crossing(model, item.crossing, command_input(Command::kL1a));
+    const ExpectedFrame& expected = model.expected().back();
+    check_equal(expected.trigger_crossing - expected.frame.before, item.crossing - 393,
+                std::string("window start, ") + item.name);
+    check_equal(static_cast<int>(model.expiry(expected)), static_cast<int>(item.want),
+                std::string("expiry, ") + item.name);
+  }
+  check_equal(model.expected().front().retired_crossing, 465 + 125 + 1,
+              "crossing in which the window start became older than R");
+
+  // the limit moves on once the new R has caught up
+  idle_until(model, 884);
+  check_equal(model.retire_limit(), 475, "limit moves again under LATENCY 390");
+}
+
+void test_expiry_before_reset() {
+  // defaults: T = c - 480, window 1/1
+  Model model;
+  at_crossing(model, 480, command_input(Command::kL1a));
+  at_crossing(model, 481, command_input(Command::kL1a));
+  at_crossing(model, 482, command_input(Command::kL1a));
+  const auto& expected = model.expected();
+  check_equal(expected[0].trigger_crossing - expected[0].frame.before, -1, "window from -1");
+  check(model.expiry(expected[0]) == Expiry::kRequired, "window from -1 expired");
+  check_equal(expected[1].trigger_crossing - expected[1].frame.before, 0, "window from 0");
+  check(model.expiry(expected[1]) == Expiry::kRequired, "window from 0 expired");
+  check_equal(expected[2].trigger_crossing - expected[2].frame.before, 1, "window from 1");
+  check(model.expiry(expected[2]) == Expiry::kNone, "window from 1 not expired");
+}
+
+void test_expiry_latency_decrease() {
+  // A trigger pending across a decrease keeps its window. A calibration trigger that read
+  // LATENCY 480 with its CAL and is accepted after the decrease finds its window retired,
+  // unless the earlier trigger was pending from the time the limit passed it.
+  Model model;
+  model.write_register(reg::kTriggerSource, kSourceCalibration);
+  at_crossing(model, 100, command_input(Command::kCal));
+  at_crossing(model, 130, command_input(Command::kCal));
+  idle_until(model, 599);
+  check_equal(model.expected().size(), 1, "first calibration trigger accepted");
+  check_equal(model.expected()[0].accept_crossing, 582, "accepted at C + CAL_DELAY");
+  model.write_register(reg::kLatency, 16);
+  idle_until(model, 620);
+  check_equal(model.retire_limit(), 620 - 31, "limit under LATENCY 16");
+
+  const auto& expected = model.expected();
+  check_equal(expected.size(), 2, "second calibration trigger accepted");
+  check(model.expiry(expected[0]) == Expiry::kNone, "pending trigger keeps its window");
+  check_equal(expected[1].trigger_crossing, 612 - 480, "LATENCY read with the CAL");
+  check_equal(expected[1].retired_crossing, 600, "window start passed at the write");
+  check(model.expiry(expected[1]) == Expiry::kFree, "held by the pending trigger");
+  model.frame_done(0, 590);
+  check(model.expiry(expected[1]) == Expiry::kRequired, "hold ended before the limit passed");
+  model.frame_done(0, 603);
+  check(model.expiry(expected[1]) == Expiry::kRequired, "hold ended long before acceptance");
+  model.frame_done(0, 604);
+  check(model.expiry(expected[1]) == Expiry::kFree, "hold ended inside the band");
+
+  // accepted just after the limit jumped past its window
+  model.reset();
+  model.write_register(reg::kTriggerSource, kSourceCalibration);
+  at_crossing(model, 122, command_input(Command::kCal));
+  at_crossing(model, 140, command_input(Command::kCal));
+  idle_until(model, 599);
+  model.write_register(reg::kLatency, 16);
+  idle_until(model, 630);
+  check_equal(expected.size(), 2, "two calibration triggers after the write");
+  check(model.expiry(expected[0]) == Expiry::kFree, "accepted 4 crossings after the limit passed");
+  check(model.expiry(expected[1]) == Expiry::kFree, "held by the trigger accepted in the band");
+  model.frame_done(0, 605);
+  check(model.expiry(expected[1]) == Expiry::kRequired, "accepted 22 crossings after");
+}
+
 // SECOND HITS
 void test_second_hit() {
   Model model;
@@ -916,6 +1014,9 @@ int main() {
   test_source_change();
   test_reset_drops_pending();
   test_close_and_search_bound();
+  test_retirement_band();
+  test_expiry_before_reset();
+  test_expiry_latency_decrease();
   test_second_hit();
   test_crc_and_frame();
   std::printf("%d passed, %d failed\n", passed, failed);
