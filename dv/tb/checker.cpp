@@ -161,6 +161,7 @@ void Checker::frame(const LinkFrame& link, uint64_t crossing) {
 
   frame_end_cycles_.push_back(link.trailer_cycle);
   last_frame_end_ = link.trailer_cycle;
+  model_.frame_done(queue.front().sequence, static_cast<int64_t>(crossing));
   forget(queue.front().sequence);
   queue.pop_front();
 }
@@ -329,22 +330,28 @@ void Checker::check_status(const LinkFrame& link, const fv::ExpectedFrame& expec
 
   if (status & kStatusUpsets) ++tally_.flagged_frames;
 
-  // A window that reaches back before reset is expired, and so is a trigger that a quadrant
-  // gave up at the age of 956 crossings or the FIFO marked at 960.
-  bool before_reset = expected.trigger_crossing - expected.frame.before < 1;
+  // Every quadrant reports a window that reaches back before reset or that was retired before
+  // acceptance, and a trigger that a quadrant gave up at the age of 956 crossings or the FIFO
+  // marked at 960 may carry the flag.
+  int first = expected.trigger_crossing - expected.frame.before;
   bool header_only = seen.overflow || (status & (fv::kStatusOverflow | fv::kStatusLinkReset));
-  if (before_reset && !header_only && !(status & fv::kStatusExpired))
-    bad(format("expected the expired flag for a window from crossing %d, before the reset",
-               expected.trigger_crossing - expected.frame.before));
+  fv::Expiry expiry = model_.expiry(expected);
+  if (expiry == fv::Expiry::kRequired && !header_only &&
+      (!(status & fv::kStatusExpired) || (status & kStatusQuadrants) != kStatusQuadrants))
+    bad(format("expected the expired flag and all four quadrant bits for a window from crossing "
+               "%d, %s",
+               first, first < 1 ? "before the reset"
+                                : format("older than R before acceptance (limit crossing %d)",
+                                         expected.retire_limit).c_str()));
   if (status & fv::kStatusExpired) {
     int64_t age = static_cast<int64_t>(crossing) - expected.trigger_crossing;
-    bool allowed = age >= kGiveUpAge || before_reset;
-    for (const auto& [first, last] : expired_allowed_)
-      allowed |= expected.accept_crossing >= first && expected.accept_crossing <= last;
+    bool allowed = age >= kGiveUpAge || expiry != fv::Expiry::kNone;
+    for (const auto& [from, to] : expired_allowed_)
+      allowed |= expected.accept_crossing >= from && expected.accept_crossing <= to;
     if (!allowed)
-      bad(format("expired flag at age %" PRId64 ", below %" PRId64
-                 ", with no latency increase before it",
-                 age, kGiveUpAge));
+      bad(format("expired flag at age %" PRId64 ", below %" PRId64 ", for a window from crossing "
+                 "%d that was never older than R (limit crossing %d at acceptance)",
+                 age, kGiveUpAge, first, expected.retire_limit));
 
     // A quadrant with the flag may deliver the hits it found before it stopped. They are
     // window hits like any other, which the hit checks above already hold them to.
