@@ -1,6 +1,7 @@
 #include "tests.h"
 #include "tests_errors.h"
 #include "tests_release.h"
+#include "tests_retire.h"
 #include "tests_soak.h"
 
 #include <algorithm>
@@ -867,6 +868,10 @@ const std::vector<TestCase>& test_cases() {
       {"latency_write_pending", 415, 1000000, false, latency_write_pending},
       {"link_reset_resent", 416, 1000000, false, link_reset_resent},
       {"orbit_length_write", 417, 1000000, false, orbit_length_write},
+      {"retired_window_lost_hits", 501, 1000000, false, retired_window_lost_hits},
+      {"retired_window_random", 502, 3000000, false, retired_window_random},
+      {"latency_decrease_pending", 503, 1000000, false, latency_decrease_pending},
+      {"window_before_reset", 504, 200000, false, window_before_reset},
       {"target_busy_seed20", 20, 4000000, false, target_busy_seed20},
       {"burst_absorbed_long", 308, 12000000, true, burst_absorbed_long},
       {"upsets_long", 212, 7000000, true, upsets_long},
