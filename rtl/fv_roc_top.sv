@@ -326,6 +326,7 @@ module fv_roc_top
   logic       [       2:0] word_gap_r;  // cycles since the last word, saturating
   logic       [       2:0] expected_gap_r;
   logic                    word_seen_r;
+  logic                    reset_edge_r;  // the last edge sampled the internal reset
 
   function automatic logic [2:0] slot_period(input logic [RATE_W-1:0] rate);
     case (rate)
@@ -397,8 +398,15 @@ module fv_roc_top
   assert property (@(posedge i_clk) disable iff (!rst_n)
       word_seen_r |-> (o_link_valid == (word_gap_r == expected_gap_r)));
 
+  always_ff @(posedge i_clk) begin
+    reset_edge_r <= !rst_n;
+  end
+
+  // After a reset of one cycle the idle word of the reset edge is seen out of reset, outside a slot.
   a_link_word_in_slot :
-  assert property (@(posedge i_clk) disable iff (!rst_n) $changed(o_link_word) |-> o_link_valid);
+  assert property (@(posedge i_clk) disable iff (!rst_n) $changed(
+      o_link_word
+  ) |-> o_link_valid || (reset_edge_r && (o_link_word == WORD_IDLE)));
 
   // Busy is registered in the trigger FIFO, and the ring's low flag is registered before it.
   logic                 triggers_high;

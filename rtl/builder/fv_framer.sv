@@ -439,6 +439,7 @@ module fv_framer (
   // ASSERTIONS
 `ifndef SYNTHESIS
   logic frame_open_r;
+  logic reset_edge_r;  // the last edge sampled the reset
   logic header_sent;
   logic state_legal;
   logic state_recovered;
@@ -460,8 +461,16 @@ module fv_framer (
     end
   end
 
+  always_ff @(posedge i_clk) begin
+    reset_edge_r <= !i_rst_n;
+  end
+
+  // The reset edge turns the word to the idle word outside a slot. After a reset of one cycle that
+  // change is seen in the first cycle out of reset, so it is let through there.
   a_word_changes_in_slot :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) $changed(o_link_word) |-> o_link_valid);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $changed(
+      o_link_word
+  ) |-> o_link_valid || (reset_edge_r && (o_link_word == WORD_IDLE)));
 
   a_frames_not_interleaved :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) header_sent |-> !frame_open_r);

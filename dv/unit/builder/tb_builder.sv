@@ -770,6 +770,8 @@ module tb_builder;
 
   // MONITOR
   int reset_cycles;
+  int last_reset_cycles;
+  bit reset_edge_seen;  // the last edge sampled the reset low
 
   always @(posedge clk) begin
     cycle++;
@@ -787,10 +789,16 @@ module tb_builder;
         error("pop during reset");
       end
     end else begin
+      reset_edge_seen = reset_cycles > 0;
+      if (reset_edge_seen) last_reset_cycles = reset_cycles;
       reset_cycles = 0;
       for (int c = 0; c < COUNTERS; c++) dut_steps[c] += int'(count_steps[c]);
 
-      if (link_word !== previous_word && !link_valid) error("link word changed outside a slot");
+      // After a reset of one cycle the reset edge alone puts the idle word outside a slot.
+      if (link_word !== previous_word && !link_valid
+          && !(reset_edge_seen && link_word === WORD_IDLE)) begin
+        error("link word changed outside a slot");
+      end
       if (link_valid) parse_word(link_word);
       if (recovery_stage == 1) recovery_stage = 2;
 
@@ -1500,6 +1508,36 @@ module tb_builder;
     end_test();
   endtask
 
+  // A reset of one cycle in mid-frame, with the event FIFOs and the head still full. The link
+  // restarts with a sync burst and later frames go out whole.
+  task automatic test_reset_one_cycle(input logic [RATE_W-1:0] rate);
+    int delay;
+    begin_test($sformatf("reset_one_cycle_rate%0d", rate), rate);
+    max_hits = 6;
+    write_percent = 30;
+    for (int i = 0; i < 6; i++) begin
+      fork
+        generate_entries(4, 1'b0);
+      join_none
+      wait_in_frame(i % 2 == 0);
+      delay = below(4 * slot_period(rate));
+      while (delay > 0 && parse_state inside {PARSE_BODY, PARSE_HIT}) begin
+        @(posedge clk);
+        delay--;
+      end
+      disable fork;
+      require(parse_state != PARSE_BETWEEN, "no frame open at the reset");
+      reset_request = 1'b1;
+      @(posedge clk);
+      release_request = 1'b1;
+      repeat (3) @(posedge clk);
+      require(last_reset_cycles == 1, $sformatf("reset of %0d cycles", last_reset_cycles));
+      wait_idle();
+    end
+    generate_entries(10, 1'b0);
+    end_test();
+  endtask
+
   task automatic test_upsets();
     begin_test("triplicated_state_upsets", 2'd2);
     fork
@@ -1550,6 +1588,8 @@ module tb_builder;
     end
     cycle = 0;
     reset_cycles = 0;
+    last_reset_cycles = 0;
+    reset_edge_seen = 1'b0;
     previous_word = WORD_IDLE;
     next_head_id = 0;
     next_l1id = '0;
@@ -1597,6 +1637,8 @@ module tb_builder;
     test_rate_change();
     test_head_lag();
     test_reset_mid_frame();
+    test_reset_one_cycle(2'd2);
+    test_reset_one_cycle(2'd0);
     test_upsets();
     test_unused_state(2'd2);
     test_unused_state(2'd1);
