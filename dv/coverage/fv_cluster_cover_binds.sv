@@ -20,7 +20,7 @@ bind fv_cluster_receiver fv_cluster_receiver_cover u_receiver_cover (
     .i_l1id_follows(l1id_follows),
     .i_cut(frame_cut),
     .i_crc_match(crc_match_r),
-    .i_count_match(trailer_count_r == control_r.hits),
+    .i_count_match(count_match),
     .i_status_sync(status_sync_r)
 );
 

@@ -20,6 +20,7 @@ module fv_cluster_receiver
 );
 
   localparam int HELD_W = HIT_W - LINK_W;  // hit words 0 and 1
+  localparam int HIT_COUNTER_W = FRAME_COUNT_W + 1;  // one bit above the trailer's hit count
 
   typedef enum logic [2:0] {
     CLASS_IDLE    = 3'd0,
@@ -51,7 +52,7 @@ module fv_cluster_receiver
     frame_state_e             state;
     position_e                position;    // next word inside the frame
     logic                     armed;       // outside a frame, an idle or sync word was seen
-    logic [FRAME_COUNT_W-1:0] hits;        // hits received in the open frame, saturating
+    logic [HIT_COUNTER_W-1:0] hits;        // hits received in the open frame, saturating
     logic                     word_valid;  // input register holds a word
     logic                     item_valid;
   } control_t;
@@ -132,6 +133,15 @@ module fv_cluster_receiver
         offset_full[OFFSET_W-1:0];
   end
 
+  // HITS RECEIVED
+  // The count stops at 4,096, above every trailer count, so a longer frame never matches its
+  // trailer. The end item takes the count saturated at 4,095.
+  logic [FRAME_COUNT_W-1:0] hits_received;
+  logic                     count_match;  // the trailer counts the hits received
+
+  assign hits_received = control_r.hits[HIT_COUNTER_W-1] ? '1 : control_r.hits[FRAME_COUNT_W-1:0];
+  assign count_match   = HIT_COUNTER_W'(trailer_count_r) == control_r.hits;
+
   // PARSER
   logic      open_frame;  // the word is header word 0 of a new frame
   logic      l1id_follows;  // the word's L1ID may follow the open frame's
@@ -153,7 +163,7 @@ module fv_cluster_receiver
   logic      count_discarded;
   logic      count_word_error;
 
-  assign frame_complete = crc_match_r && (trailer_count_r == control_r.hits);
+  assign frame_complete = crc_match_r && count_match;
   assign l1id_follows = (word_r[L1ID_W-1:0] == L1ID_W'(header_r.l1id + 1'b1)) ||
       (word_r[L1ID_W-1:0] == '0);
 
@@ -222,7 +232,7 @@ module fv_cluster_receiver
             item_valid           = 1'b1;
             item.kind            = ITEM_HIT;
             item.payload.hit.hit = raw_hit;
-            if (control_r.hits != '1) begin
+            if (!control_r.hits[HIT_COUNTER_W-1]) begin
               control_nxt.hits = control_r.hits + 1'b1;
             end
           end
@@ -246,7 +256,7 @@ module fv_cluster_receiver
             end else begin
               item.kind                              = ITEM_END;
               item.payload.finish.finish.roc_status  = trailer_status_r;
-              item.payload.finish.finish.hit_count   = control_r.hits;
+              item.payload.finish.finish.hit_count   = hits_received;
               item.payload.finish.finish.input_error = input_error_r || !frame_complete;
               count_input_error                      = input_error_r || !frame_complete;
             end
@@ -284,7 +294,7 @@ module fv_cluster_receiver
                 if (l1id_follows) begin
                   item_valid                             = 1'b1;
                   item.kind                              = ITEM_END;
-                  item.payload.finish.finish.hit_count   = control_r.hits;
+                  item.payload.finish.finish.hit_count   = hits_received;
                   item.payload.finish.finish.input_error = 1'b1;
                   count_input_error                      = 1'b1;
                   open_frame                             = 1'b1;
@@ -486,6 +496,10 @@ module fv_cluster_receiver
 
   a_no_word_while_stopped :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !i_run |=> !control_r.word_valid);
+
+  a_hits_saturate :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      control_r.hits <= HIT_COUNTER_W'(1 << FRAME_COUNT_W));
 
   a_one_step_of_frame_end :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !(count_input_error && count_discarded));

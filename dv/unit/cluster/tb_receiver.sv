@@ -172,12 +172,12 @@ module tb_receiver;
     expect_counts(2, 1, 1, 1);
   endtask
 
-  // A frame with a good CRC and its hit count is complete. One of more than 4,095 hits cannot
-  // match any 12-bit trailer count, so it is kept with the input-error flag.
-  task automatic test_frame(input int hits);
+  // A frame with a good CRC is complete when its trailer counts the hits received. One of more
+  // than 4,095 hits cannot match any 12-bit trailer count, so it is kept with the input-error flag.
+  task automatic test_frame(input int hits, input int trailer_count);
     logic [LINK_W-1:0] words[$];
     logic [15:0] crc;
-    test_name = $sformatf("frame of %0d hits with a good CRC", hits);
+    test_name = $sformatf("frame of %0d hits, trailer count %0d, good CRC", hits, trailer_count);
     apply_reset();
     send(WORD_IDLE);
     words = '{HEADER_0, 16'h0120, 16'h0000};
@@ -186,22 +186,23 @@ module tb_receiver;
       words.push_back(16'(h));
       words.push_back(16'h0000);
     end
-    words.push_back((TRAILER_0 & 16'hF000) | 16'(hits % 4096));
+    words.push_back((TRAILER_0 & 16'hF000) | 16'(trailer_count));
     words.push_back(16'h0000);
     crc = 16'hFFFF;
     foreach (words[w]) crc = crc_step(crc, words[w]);
     words.push_back(crc);
     foreach (words[w]) send(words[w]);
     send(WORD_IDLE);
-    expect_counts(hits + 2, 1, 0, 0, int'(hits > 4095));
+    expect_counts(hits + 2, 1, 0, 0, int'(trailer_count != hits));
   endtask
 
   initial begin
     test_disarmed();
     test_word_errors();
     test_header_after_error();
-    test_frame(3);
-    test_frame(4100);
+    test_frame(3, 3);
+    test_frame(4100, 4);
+    test_frame(4096, 4095);
 
     $display("%0d passed, %0d failed", passed, failed);
     if (failed != 0) $fatal(1, "tb_receiver failed");
