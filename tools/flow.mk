@@ -19,8 +19,10 @@ elab_command = $(GATESYN) lint --top $(1) --rules chip --no-latches \
   $(addprefix --ours ,$(MACRO_MODELS)) -f $(2)
 
 # SYNTHESIS
-# $(call synth_command,TOP,FILE_LIST,SDC,OUTPUT_DIR)
-synth_command = SYNTH_THREADS=$(JOBS) $(GATESYN) tools/synth.tcl $(1) $(2) $(3) $(4)
+# $(call synth_command,TOP,FILE_LIST,SDC,OUTPUT_DIR): fails on negative setup slack, whatever the
+# environment says
+synth_command = SYNTH_THREADS=$(JOBS) SYNTH_SLACK_CHECK=fail $(GATESYN) tools/synth.tcl $(1) $(2) \
+  $(3) $(4)
 
 # FOUR-STATE SIMULATION
 # $(call sim4_command,FILE_LIST,TOP,SEED), with the C include folders of TB_INCLUDE_DIRS

@@ -30,9 +30,12 @@ echo "$parameters" > "$output_dir/parameters.txt"
 start=$(date +%s)
 
 # SYNTHESIS
-# The unit is synthesized as top from the whole file list, against the layout constraints.
-if ! SYNTH_THREADS="$cores" "${GATESYN:-gatesyn}" tools/synth.tcl "$unit" "$file_list" \
-    "$layout_dir/constraints.sdc" "$output_dir/synth" > "$output_dir/synth.log" 2>&1; then
+# The unit is synthesized as top from the whole file list, against the layout constraints. Its
+# setup slack is only recorded here, because the layout check times the routed unit at both
+# corners and a failed synthesis would leave no layout to judge.
+if ! SYNTH_THREADS="$cores" SYNTH_SLACK_CHECK=report "${GATESYN:-gatesyn}" tools/synth.tcl \
+    "$unit" "$file_list" "$layout_dir/constraints.sdc" "$output_dir/synth" \
+    > "$output_dir/synth.log" 2>&1; then
   echo "$unit: synthesis failed, see $output_dir/synth.log"
   exit 1
 fi

@@ -5,6 +5,17 @@ if {[llength $argv] != 4} {
 lassign $argv top file_list sdc output_dir
 file mkdir $output_dir
 
+# SYNTH_SLACK_CHECK=report records the worst setup slack without failing on it, for the unit
+# synthesis of the layout flow, which checks the slacks of the routed unit itself.
+set slack_check fail
+if {[info exists ::env(SYNTH_SLACK_CHECK)] && $::env(SYNTH_SLACK_CHECK) ne ""} {
+  set slack_check $::env(SYNTH_SLACK_CHECK)
+}
+if {$slack_check ni {fail report}} {
+  puts "ERROR: SYNTH_SLACK_CHECK is '$slack_check', not fail or report"
+  exit 2
+}
+
 set pdk $::env(PDK_ROOT)/ihp-sg13g2/libs.ref
 set corner slow_1p08V_125C
 set macros {
@@ -102,9 +113,38 @@ foreach entry $joined {
 }
 close $channel
 
+# SETUP SLACK
+# The worst setup slack at the period of the SDC, on estimated wires and ideal clocks. A figure
+# that is missing, not a number or the mark of no timed path (1e30) counts as a failure.
+set slack_ok 0
+if {[catch {worst_slack -max -as_given} slack]} {
+  set slack_line "worst setup slack: not read ($slack)"
+} elseif {![string is double -strict $slack] || $slack >= 1e29} {
+  set slack_line "worst setup slack: not a timed figure ($slack)"
+} else {
+  set slack_line [format "worst setup slack: %.3f ns" $slack]
+  set slack_ok [expr {$slack >= 0}]
+}
+set channel [open $output_dir/slack.txt w]
+puts $channel $slack_line
+close $channel
+
 report_results
 puts $summary
+puts $slack_line
+set failed 0
 if {$copies == 0 || [llength $joined] > 0} {
   puts "ERROR: triplicated copies missing or joined, see $output_dir/copies.txt"
+  set failed 1
+}
+if {!$slack_ok} {
+  if {$slack_check eq "fail"} {
+    puts "ERROR: worst setup slack negative or missing, see $output_dir/timing.txt"
+    set failed 1
+  } else {
+    puts "WARNING: worst setup slack negative or missing, left to the layout check"
+  }
+}
+if {$failed} {
   exit 1
 }
