@@ -84,7 +84,8 @@ elab: tools-present
 	echo "elab clean: $(TOPS)"
 
 # SYNTHESIS
-# Full-size synthesis at the slow corner. It fails if a copy of a triplicated register was joined.
+# Full-size synthesis at the slow corner. It fails on a negative worst setup slack at the
+# constraints' period, and if a copy of a triplicated register was joined.
 synth: tools-present
 	$(call synth_command,$(TOP),$(SYNTH_LIST),$(SDC),$(BUILD)/synth)
 
