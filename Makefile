@@ -216,12 +216,14 @@ test: tools-present
 
 # PROTOCOL MODELS
 # Each Murphi model in dv/protocol is compiled to a checker and run to completion. A state with
-# no rule enabled is a deadlock. The final state of a model keeps an empty rule enabled.
+# no rule enabled is a deadlock, so a model that ends keeps an empty rule enabled in its final
+# state. MODEL_THREADS of 0 gives the checker one thread per hardware thread.
 MODELS := $(basename $(notdir $(wildcard dv/protocol/*.m)))
+MODEL_THREADS ?= 0
 
 $(BUILD)/protocol/%.result: dv/protocol/%.m FORCE
 	@mkdir -p $(@D)
-	@if $(RUMUR) --deadlock-detection stuck --output $(@D)/$*.c $< > $(@D)/$*.rumur.log 2>&1 && \
+	@if $(RUMUR) --threads $(MODEL_THREADS) --deadlock-detection stuck --output $(@D)/$*.c $< > $(@D)/$*.rumur.log 2>&1 && \
 	    cc -O2 -mcx16 -o $(@D)/$* $(@D)/$*.c -lpthread > $(@D)/$*.cc.log 2>&1; then \
 	  if timeout 900 $(@D)/$* > $(@D)/$*.log 2>&1; then \
 	    echo "PASS $*" > $@; \
