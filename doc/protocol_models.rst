@@ -15,8 +15,13 @@ triggers, two EC0 commands, one link reset and one expiry, with L1IDs modulo 8. 
 or one hit per trigger. Overflow records keep the second count after an EC0 and the EC0-overflow
 flag. The builder frames records and triggers, drains the event after a link reset in mid-frame and
 resends the trigger. A ghost list of issued L1IDs checks that frames leave in order, one per
-trigger, and every engine checks that the entry it reads is the one written in its turn. Deadlock
-detection is on: with all triggers framed the model must stop in its final state.
+trigger, and every engine checks that the entry it reads is the one written in its turn.
+
+The model is not timed, so a stall shows as a deadlock. Its only rule that changes nothing is
+enabled in the final state alone, in which every trigger is framed, no record waits, the builder
+and every engine have passed every entry and the event FIFOs are empty. Any other state with no rule
+enabled is reported as a deadlock, for example an engine that never skips a record left as the last
+entry.
 
 The model found that freeing an entry as soon as the builder has framed it is not safe. The builder
 frames an overflow record without the engines, so it can pass a record and free its place while an
@@ -26,8 +31,8 @@ the builder and every engine have passed it. For trigger entries the two rules a
 builder cannot frame a trigger before every engine has written its end marker. Setting
 ``FREE_ON_ENGINES`` to false shows the counterexample.
 
-The model leaves out the data (hits are tokens), SECDED and upsets, the window and the index, busy,
-and the timing of the expiry sweep (any entry may expire at any time, once per run).
+The model leaves out the data (hits are tokens), SECDED and upsets, the window and the index, busy
+and all timing (any entry may expire at any time, once per run).
 
 Ring pipeline
 -------------

@@ -100,6 +100,18 @@ begin
   return distance;
 end;
 
+function quiet(): boolean;
+var idle: boolean;
+begin
+  idle := !record_active & builder_state = BUILDER_IDLE & builder_pointer = write_pointer;
+  for e: engine_t do
+    if engine_pointer[e] != write_pointer | engine_state[e] != ENGINE_IDLE | event_count[e] != 0 then
+      idle := false;
+    end;
+  end;
+  return idle;
+end;
+
 function behind(p: pointer_t; q: pointer_t): boolean;
 begin
   -- p is older than q, seen from the write pointer
@@ -400,8 +412,9 @@ begin
   link_reset_count := link_reset_count + 1;
 end;
 
+-- the run ends only with every trigger framed and every reader past every entry
 rule "all triggers framed"
-  issued = TRIGGERS & framed = TRIGGERS
+  issued = TRIGGERS & framed = TRIGGERS & quiet()
 ==>
 begin
 end;
