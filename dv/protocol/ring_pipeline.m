@@ -1,6 +1,6 @@
 -- Ring write, index, retirement, holds and one quadrant engine, cycle by cycle.
 -- Ring of four entries in two banks, pointers modulo 16, tags modulo 8, D = 1, L = 0, window 0/0, latency 3,
--- retention R = 6, expiry at age 7, one drop range, trigger queue of two.
+-- retention R = 6, expiry at age 7, one drop range, trigger queue of two and an overflow record.
 -- Each cycle is one rule; the choices are whether a hit is written and whether an L1A arrives.
 
 const
@@ -12,7 +12,10 @@ const
   RETENTION: 6;        -- LATENCY + before + after + L + DELAY + 2
   EXPIRY: 7;
   QUEUE: 2;
+  CLOSE_AGE: 2;        -- after + DELAY + L + 1
+  DEADLINE: 16;        -- cycles from the window's close to the marker
   CLAMP_EMPTY_FIX: true;   -- an empty range that lost nothing is not expired
+  LOOKUP_FIRST: true;      -- lookups win the index slot unless retirement has waited three crossings
 
 type
   pointer_t: 0..POINTER_MODULUS-1;
@@ -28,8 +31,10 @@ type
     crossing: tag_t;
   end;
   trigger_t: record
+    overflow: boolean;   -- an overflow record, skipped by the engine
     tag: tag_t;
     expired: boolean;
+    waited: 0..DEADLINE;   -- ghost: cycles since the window closed
   end;
 
 var
@@ -57,6 +62,7 @@ var
   -- trigger queue and engine
   queue: array[0..QUEUE-1] of trigger_t;
   queue_count: 0..QUEUE;
+  record_waiting: boolean;
   engine_state: engine_state_t;
   start: pointer_t;
   finish: pointer_t;
@@ -83,17 +89,42 @@ begin
   return drop_valid & (t + TAGS - drop_first) % TAGS <= (drop_last + TAGS - drop_first) % TAGS;
 end;
 
+function needs_data(q: 0..QUEUE-1): boolean;
+begin
+  return q < queue_count & !queue[q].overflow & !queue[q].expired;
+end;
+
 function retire_target(): tag_t;
 var target: tag_t;
+var held: boolean;
 begin
   target := (tag + TAGS - RETENTION) % TAGS;
-  if queue_count > 0 then
-    -- hold of the oldest unfinished trigger
-    if age((queue[0].tag + DELAY) % TAGS) > age(target) & !queue[0].expired then
-      target := (queue[0].tag + DELAY) % TAGS;
+
+  -- hold of the oldest pending trigger, from its acceptance on
+  held := false;
+  for q: 0..QUEUE-1 do
+    if needs_data(q) & !held then
+      held := true;
+      if age((queue[q].tag + DELAY) % TAGS) > age(target) then
+        target := (queue[q].tag + DELAY) % TAGS;
+      end;
     end;
   end;
   return target;
+end;
+
+function overdue(): boolean;
+var late: boolean;
+begin
+  late := false;
+  for q: 0..QUEUE-1 do
+    if q < queue_count then
+      if !queue[q].overflow & queue[q].waited = DEADLINE then
+        late := true;
+      end;
+    end;
+  end;
+  return late;
 end;
 
 procedure pop_trigger();
@@ -129,9 +160,12 @@ end;
 
 -- ONE CYCLE
 
+-- No cycle starts once a queued trigger has waited DEADLINE cycles since its window closed, so a
+-- marker that comes too late leaves a state with no rule enabled, which the checker reports as a
+-- deadlock.
 ruleset hit: 0..1; l1a: 0..1 do
   rule "cycle"
-    (l1a = 0 | phase = 0)
+    (l1a = 0 | phase = 0) & !overdue()
   ==>
   var granted: owner_t;
   var written_bank: 0..2;
@@ -202,7 +236,9 @@ ruleset hit: 0..1; l1a: 0..1 do
 
     -- engine
     if engine_state = ENGINE_IDLE & queue_count > 0 then
-      if queue[0].expired then
+      if queue[0].overflow then
+        pop_trigger();
+      elsif queue[0].expired then
         expired := true;
         finish_search();
       else
@@ -245,7 +281,7 @@ ruleset hit: 0..1; l1a: 0..1 do
     -- index slot: phase 1 reads
     if phase = 1 then
       granted := NOBODY;
-      if retire_wait = 3 then
+      if retire_wait = 3 | !LOOKUP_FIRST then
         granted := RETIREMENT;
       elsif engine_state = ENGINE_LOOKUP_START & age(queue[0].tag) >= DELAY + 1 then
         granted := LOOKUP_START;
@@ -283,11 +319,13 @@ ruleset hit: 0..1; l1a: 0..1 do
       -- the new crossing reuses its tag
       stored[tag] := 0;
 
-      -- expiry sweep and triggers
+      -- expiry sweep
       for q: 0..QUEUE-1 do
         if q < queue_count then
-          if age(queue[q].tag) >= EXPIRY then
-            queue[q].expired := true;
+          if !queue[q].overflow then
+            if age(queue[q].tag) >= EXPIRY then
+              queue[q].expired := true;
+            end;
           end;
         end;
       end;
@@ -304,11 +342,30 @@ ruleset hit: 0..1; l1a: 0..1 do
       end;
     else
       phase := 1;
-      if l1a = 1 & queue_count < QUEUE then
-        queue[queue_count].tag := (tag + TAGS - LATENCY) % TAGS;
-        queue[queue_count].expired := false;
-        queue_count := queue_count + 1;
+    end;
+
+    -- deadline count of the queued triggers
+    for q: 0..QUEUE-1 do
+      if q < queue_count then
+        if !queue[q].overflow then
+          queue[q].waited := queue[q].waited + 1;
+        end;
       end;
+    end;
+
+    -- overflow record takes the first free place, and an L1A in that cycle joins it
+    if record_waiting & queue_count < QUEUE then
+      queue[queue_count].overflow := true;
+      queue_count := queue_count + 1;
+      record_waiting := false;
+    elsif l1a = 1 & queue_count < QUEUE then
+      queue[queue_count].overflow := false;
+      queue[queue_count].tag := (tag + TAGS - LATENCY) % TAGS;
+      queue[queue_count].expired := false;
+      queue[queue_count].waited := 2 * (LATENCY - CLOSE_AGE) + 1;
+      queue_count := queue_count + 1;
+    elsif l1a = 1 then
+      record_waiting := true;
     end;
 
     -- idle ring cells hold nothing
@@ -342,6 +399,7 @@ begin
   undefine slot_response;
   undefine queue;
   queue_count := 0;
+  record_waiting := false;
   engine_state := ENGINE_IDLE;
   undefine start;
   undefine finish;
@@ -360,3 +418,8 @@ invariant "ring never over-full"
 
 invariant "drop range shorter than the tag space"
   !drop_valid | age(drop_first) >= age(drop_last);
+
+invariant "retirement passed a pending trigger's first crossing"
+  forall q: 0..QUEUE-1 do
+    !needs_data(q) | behind(retire_pointer) >= behind(index[(queue[q].tag + DELAY) % TAGS])
+  end;
