@@ -104,11 +104,6 @@ Weaknesses
   crossings misses that crossing's hits without a flag. The top-level tests ``strobe_extra`` and
   ``strobe_late`` show both. ``strobe_errors_random`` fails on the assertion alone, because none of
   its windows starts at such a crossing. All three are known failures.
-* A one-cycle low pulse on ``i_rst_n`` gives one cycle of internal reset, in which the link word
-  takes the idle word. The framer's ``a_word_changes_in_slot`` and the top level's
-  ``a_link_word_in_slot`` fail in the first cycle after it, at 320 and at 1,280 Mb/s and with the
-  pulse in either strobe phase. The frames and registers after the reset are right. The
-  top-level tests ``reset_pulse_320`` and ``reset_pulse_1280`` are known failures.
 * The model and the harness are inexact in places no current test reaches. The model clears
   every counter at a CLEAR as if its events showed four cycles after their strobe, while
   COUNTER[26] shows them nine cycles after. It judges a crossing's self-trigger count in the
@@ -181,11 +176,6 @@ The entries below are those of the cluster engine. Its top-level suite lists its
   reached. This slows only the catch-up after a stop.
 * The three CAM banks take most of the engine's area (about 73,000 of the engine's 291,000 cells
   each after synthesis).
-* The receiver's hit count saturates at 4,095. A frame of 4,096 hits or more whose trailer
-  counts 4,095 and whose CRC is good is taken as complete, where the specification requires the
-  count to equal the hits received. The readout chip never sends such a frame. The top-level test
-  ``hit_count_4096`` sends one and fails, because the frame leaves with status ``0x1800``
-  (truncated and overfull, without bit 10) and counter 2 stays at 0.
 * Mutant rows C1-22 and C1-24 (reset values of the reader's ``reads_left`` and ``l1id``) stay
   waived. Each field is loaded before it is first read, so no test can kill them. An equivalence
   proof in the form of row C1-28 fails on the triplicated register's partitions, because the
