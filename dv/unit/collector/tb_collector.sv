@@ -33,6 +33,7 @@ module tb_collector;
     int tag;
     outcome_e outcome;
     longint capture_cycle;
+    longint crossing;
     longint end_cycle;
     bit bound_stable;
     int late_bound;
@@ -191,6 +192,15 @@ module tb_collector;
   int tmr_upset_permille = 0;
   longint bound_change_cycle = -1;
 
+  // Strobe errors lengthen a crossing by one or two cycles, at random or in a directed case. The
+  // case hits a few pixels in crossing x and lengthens crossing x + strobe_case_offset.
+  int lengthen_permille = 0;
+  bit strobe_case_next = 1'b0;
+  int strobe_case_pixels[$];
+  int strobe_case_offset = 0;
+  int strobe_case_extra = 0;
+  longint strobe_case_crossing = -1;
+
   // The chip's reset comes from a synchronizer and changes at the rising edge. While edge_reset
   // is set, the reset is applied there instead of just after the edge.
   bit edge_reset = 1'b0;
@@ -206,6 +216,9 @@ module tb_collector;
   bit phase0 = 1'b0;
   int tag_now = 0;
   int crossings_now = 0;
+  int extra_cycles = 0;
+  longint crossing_count = 0;  // crossings since the start, never wrapped
+  longint crossing_start[longint];
   int ring_pointer = 0;
   bit write_seen = 1'b0;
   bit request_valid[2];
@@ -230,10 +243,10 @@ module tb_collector;
   int merge_record;
   bit extend_valid;
   int extend_record;
-  bit write_expected;
+  bit write_full;
   int write_record;
-  bit drop_valid;
-  int drop_record;
+  int write_bound;
+  int late_bound_last;
   bit check_slot;
   bit check_expected;
   int check_tag;
@@ -249,6 +262,7 @@ module tb_collector;
   int index_pointer[TAG_MODULUS];
   bit index_written[TAG_MODULUS];
   int index_flips[TAG_MODULUS];
+  longint index_cycle[TAG_MODULUS];
   int upset_tags[$];
   int retire_wait;
   bit slot_valid[3];
@@ -310,8 +324,7 @@ module tb_collector;
     merge_pointer = 0;
     merge_valid = 1'b0;
     extend_valid = 1'b0;
-    write_expected = 1'b0;
-    drop_valid = 1'b0;
+    write_full = 1'b0;
     check_slot = 1'b0;
     check_expected = 1'b0;
     last_check_bound = -1;
@@ -386,13 +399,27 @@ module tb_collector;
     rst_tmr_n = {TMR_COPIES{rst_n}};
 
     // time base
-    phase0 = !phase0;
+    if (!phase0 && extra_cycles > 0) begin
+      extra_cycles--;
+    end else begin
+      phase0 = !phase0;
+    end
     if (!rst_n) begin
       tag_now = 0;
       crossings_now = 0;
+      extra_cycles = 0;
     end else if (phase0) begin
       tag_now = wrap_tag(tag_now + 1);
       if (crossings_now < TAG_MODULUS) crossings_now++;
+      crossing_count++;
+      crossing_start[crossing_count] = cycle;
+      if (strobe_case_next) strobe_case_crossing = crossing_count;
+      if (strobe_case_crossing >= 0
+          && crossing_count == strobe_case_crossing + longint'(strobe_case_offset)) begin
+        extra_cycles = strobe_case_extra;
+      end else if (lengthen_permille > 0 && $urandom_range(0, 999) < lengthen_permille) begin
+        extra_cycles = $urandom_range(1, 2);
+      end
     end
     timebase.phase0 = phase0;
     timebase.tag = TAG_W'(tag_now);
@@ -418,11 +445,23 @@ module tb_collector;
       fe_hit[pixel] = ($urandom_range(0, 999) < permille);
       if (pixel < QUADRANT_PIXELS && (burst_next || double_burst_next) && phase0)
         fe_hit[pixel] = 1'b1;
+      if (strobe_case_next && phase0 && rst_n) begin
+        foreach (strobe_case_pixels[index]) begin
+          if (strobe_case_pixels[index] == pixel) fe_hit[pixel] = 1'b1;
+        end
+      end
       // off-strobe flags must be ignored
       if (!phase0 && $urandom_range(0, 3) == 0) fe_hit[pixel] = 1'b1;
     end
     if (phase0 && burst_next) begin
       burst_next = 1'b0;
+      burst_tag = tag_now;
+      burst_written = 0;
+      burst_late = 0;
+      burst_lost = 0;
+    end
+    if (phase0 && rst_n && strobe_case_next) begin
+      strobe_case_next = 1'b0;
       burst_tag = tag_now;
       burst_written = 0;
       burst_late = 0;
@@ -472,7 +511,9 @@ module tb_collector;
   // MODEL STEP AND COMPARISON
   task automatic evaluate();
     int late_tag_now;
-    int next_tag;
+    bit write_hold;
+    bit write_now;
+    bit write_drop;
     bit late_now[PIXELS];
     bit bus_late[COLUMNS];
     bit transfer[COLUMNS];
@@ -492,6 +533,10 @@ module tb_collector;
     check(readout_steps[COUNT_INDEX_CORRECTED] == 0 && collector_steps[COUNT_LOST_HITS] == 0,
           "count steps outside each unit's fields");
 
+    // The write stage classes its hit with the late bound of the cycle before.
+    write_bound = late_bound_last;
+    late_bound_last = int'(configuration.late_bound);
+
     if (!rst_n) begin
       check(collector_ready == '0, "column ready low in reset");
       check(!retire_done && !lookup_done || cycle_in_reset == 0, "no index response in reset");
@@ -502,8 +547,7 @@ module tb_collector;
     end
     cycle_in_reset = 0;
 
-    late_tag_now = wrap_tag(tag_now - D - late_bound_setting - 1);
-    next_tag = phase0 ? tag_now : wrap_tag(tag_now + 1);
+    late_tag_now   = wrap_tag(tag_now - D - late_bound_setting - 1);
 
     // registered outputs against the model
     for (int column = 0; column < COLUMNS; column++) begin
@@ -528,8 +572,18 @@ module tb_collector;
     end
 
     // ring write
-    check(write_valid == write_expected, $sformatf(
-          "write valid %0b, model %0b", write_valid, write_expected));
+    // The write register's hit is written while its age at this cycle's tag is D to D + L, held
+    // while it is younger and dropped once it is older.
+    write_hold = 1'b0;
+    write_now  = 1'b0;
+    write_drop = 1'b0;
+    if (write_full) begin
+      if (age_of(write_record) < D) write_hold = 1'b1;
+      else if (age_of(write_record) > D + write_bound) write_drop = 1'b1;
+      else write_now = 1'b1;
+    end
+    check(write_valid == write_now, $sformatf("write valid %0b, model %0b", write_valid, write_now
+          ));
     write_seen = write_valid;
     if (write_valid) begin
       hit_t hit;
@@ -543,6 +597,29 @@ module tb_collector;
         int record;
         record = key_to_record[hit];
         check(records[record].outcome == PENDING, "hit written once");
+        begin
+          int start_tag;
+          int start_pointer;
+          bit start_written;
+          int distance;
+          // The entry of this strobe cycle is written with the pointer before this cycle's write.
+          start_tag = wrap_tag(records[record].tag + D);
+          if (phase0 && start_tag == tag_now) begin
+            start_written = 1'b1;
+            start_pointer = ring_pointer;
+          end else begin
+            start_written = index_written[start_tag]
+                && index_cycle[start_tag] > records[record].capture_cycle;
+            start_pointer = index_pointer[start_tag];
+          end
+          distance = (ring_pointer - start_pointer + 2 * RING_DEPTH) % (2 * RING_DEPTH);
+          check(start_written && distance < RING_DEPTH, $sformatf(
+                "hit of tag %0d written at %0d, ahead of the index entry of tag %0d",
+                records[record].tag,
+                ring_pointer,
+                start_tag
+                ));
+        end
         records[record].outcome   = WRITTEN;
         records[record].end_cycle = cycle;
         key_to_record.delete(hit);
@@ -550,7 +627,7 @@ module tb_collector;
       end else begin
         check(1'b0, $sformatf("written hit %h was never driven or is written twice", hit));
       end
-      if (write_expected) begin
+      if (write_now) begin
         check(hit == record_key(write_record), "written hit is the model's");
       end
     end
@@ -671,9 +748,9 @@ module tb_collector;
       if (extend_valid && records[extend_record].tag == late_tag_now) begin
         check_source = {check_source, " extend"};
       end
-      // a hit dropped in the cycle before had its write slot in this one
-      if (drop_valid && records[drop_record].tag == late_tag_now) begin
-        check_source = {check_source, " drop"};
+      // a hit in the write register that has just turned late is dropped in this cycle
+      if (write_full && records[write_record].tag == late_tag_now) begin
+        check_source = {check_source, " write"};
       end
       check_found = (check_source != "");
       // crossings passed over by a lowered late bound may be reported without a check
@@ -687,30 +764,18 @@ module tb_collector;
     end
 
     // collector pipeline
-    begin
-      bit next_write;
-      bit next_drop;
-      next_write = 1'b0;
-      next_drop  = 1'b0;
-      if (extend_valid) begin
-        int age;
-        age = wrap_tag(next_tag - records[extend_record].tag);
-        if (age <= D + late_bound_setting) begin
-          next_write   = 1'b1;
-          write_record = extend_record;
-        end else begin
-          next_drop = 1'b1;
-          drop_record = extend_record;
-          records[extend_record].outcome = LATE_DROP;
-          records[extend_record].end_cycle = cycle;
-          key_to_record.delete(record_key(extend_record));
-          report_allowed[records[extend_record].tag] = cycle;
-          model_late_total++;
-          if (records[extend_record].tag == burst_tag) burst_late++;
-        end
-      end
-      write_expected = next_write;
-      drop_valid = next_drop;
+    // A held hit keeps the hit and merge registers and the column FIFOs where they are.
+    if (write_drop) begin
+      records[write_record].outcome   = LATE_DROP;
+      records[write_record].end_cycle = cycle;
+      key_to_record.delete(record_key(write_record));
+      report_allowed[records[write_record].tag] = cycle;
+      model_late_total++;
+      if (records[write_record].tag == burst_tag) burst_late++;
+    end
+    if (!write_hold) begin
+      write_full = extend_valid;
+      write_record = extend_record;
       extend_valid = merge_valid;
       extend_record = merge_record;
       merge_valid = 1'b0;
@@ -780,6 +845,7 @@ module tb_collector;
           record.tdc = {fe_toa[pixel], fe_tot[pixel], fe_cal[pixel]};
           record.tag = tag_now;
           record.capture_cycle = cycle;
+          record.crossing = crossing_count;
           record.end_cycle = -1;
           record.late_bound = late_bound_setting;
           record.bound_stable = 1'b1;
@@ -832,6 +898,7 @@ module tb_collector;
     if (phase0) begin
       index_pointer[tag_now] = ring_pointer;
       index_written[tag_now] = 1'b1;
+      index_cycle[tag_now]   = cycle;
       index_flips[tag_now]   = 0;
     end else begin
       bit busy  [2];
@@ -929,9 +996,11 @@ module tb_collector;
         bit found;
         longint deadline;
         if (bound_change_cycle < record.capture_cycle) begin
-          int span;
-          span = 2 * (D + record.late_bound + 1) + 1;
-          deadline = record.capture_cycle + longint'(span);
+          longint late_crossing;
+          // reported in the cycle after the strobe cycle of the crossing in which it turned late
+          late_crossing = record.crossing + longint'(D + record.late_bound + 1);
+          deadline = crossing_start.exists(late_crossing) ? crossing_start[late_crossing] + 1 :
+              cycle;
         end else begin
           deadline = record.end_cycle + DROP_REPORT_WINDOW;
         end
@@ -1161,6 +1230,59 @@ module tb_collector;
     edge_reset = 1'b0;
   endtask
 
+  // A strobe error lengthens a crossing to three or four cycles. Hits of a lengthened crossing
+  // reach the write register before their crossing is D crossings old and wait there, and a hit
+  // that is D + L crossings old in a lengthened crossing is still written in its extra cycles.
+  task automatic strobe_case(input int pixels[$], input int bound, input int offset,
+                             input int extra, input int written);
+    start_epoch();
+    late_bound_setting = bound;
+    run_cycles(100);
+    strobe_case_pixels = pixels;
+    strobe_case_offset = offset;
+    strobe_case_extra  = extra;
+    strobe_case_next   = 1'b1;
+    end_epoch();
+    strobe_case_crossing = -1;
+    check(burst_written == written && burst_written + burst_late == pixels.size(), $sformatf(
+          "crossing x + %0d of %0d cycles at L=%0d: %0d written, %0d late, %0d expected written",
+          offset,
+          2 + extra,
+          bound,
+          burst_written,
+          burst_late,
+          written
+          ));
+    $display("[%s] crossing x + %0d of %0d cycles at L=%0d: %0d written, %0d late", scenario,
+             offset, 2 + extra, bound, burst_written, burst_late);
+  endtask
+
+  task automatic scenario_strobe_errors();
+    scenario = "crossings lengthened by strobe errors";
+    request_mode = '{1, 1};
+    lost_clear_permille = 0;
+    configuration.pixel_mask = '0;
+    // an extra strobe after the strobe cycle of x, and a strobe one cycle late
+    strobe_case('{3, ROWS + 9}, 8, 0, 2, 2);
+    strobe_case('{3, ROWS + 9}, 8, 0, 1, 2);
+    // hits that are D + L crossings old in the extra cycles of crossing x + D + L
+    strobe_case('{3, ROWS + 9, 2 * ROWS + 1}, 0, D, 1, 3);
+    strobe_case('{3, ROWS + 9, 2 * ROWS + 1, 3 * ROWS + 14}, 0, D, 2, 4);
+    strobe_case('{3, ROWS + 9, 2 * ROWS + 1, 3 * ROWS + 14}, 0, D + 1, 1, 2);
+    start_epoch();
+    hit_permille_quadrant = 150;
+    hit_permille_other = 100;
+    other_ready_permille = 800;
+    lengthen_permille = 300;
+    request_mode = '{1, 2};
+    for (int block = 0; block < 12; block++) begin
+      late_bound_setting = $urandom_range(0, 15);
+      run_cycles($urandom_range(100, 400));
+    end
+    end_epoch();
+    lengthen_permille = 0;
+  endtask
+
   // MAIN
   initial begin
     void'($urandom(SEED));
@@ -1196,6 +1318,7 @@ module tb_collector;
     scenario_upsets();
     scenario_reset_in_traffic();
     scenario_reset_exit();
+    scenario_strobe_errors();
 
     $display("seen: %0d reports outside a check, %0d passed-over crossings, %0d bus hits late,",
              seen_pending_reports, seen_passed_over, seen_bus_late);
