@@ -43,6 +43,14 @@ module fv_quadrant_collector #(
   localparam int STAMP_AGE_LIMIT = 1 << (STAMP_W - 1);  // a merged hit is younger than this
   // verilator lint_on UNUSEDPARAM
 
+  // Age of the write register's hit at the last cycle's tag
+  typedef struct packed {
+    logic ready;  // D or more
+    logic due;    // D - 1, ready in a strobe cycle
+    logic last;   // D + L, late in a strobe cycle
+    logic late;   // above D + L
+  } age_class_t;
+
   logic          [COLUMNS_PER_QUADRANT-1:0] fifo_push;
   logic          [COLUMNS_PER_QUADRANT-1:0] fifo_full;
   logic          [COLUMNS_PER_QUADRANT-1:0] fifo_empty;
@@ -57,6 +65,7 @@ module fv_quadrant_collector #(
   logic          [             LOCAL_W-1:0] grant_column;
   logic          [             LOCAL_W-1:0] merge_pointer_r;
   logic          [             LOCAL_W-1:0] merge_pointer_nxt;
+  logic                                     merge_take;
   logic                                     merge_valid_r;
   logic                                     merge_valid_nxt;
   logic          [             LOCAL_W-1:0] merge_column_r;
@@ -65,12 +74,19 @@ module fv_quadrant_collector #(
   logic          [             STAMP_W-1:0] stamp_age;
   logic          [               TAG_W-1:0] extended_tag;
   logic                                     hit_valid_r;
+  logic                                     hit_valid_nxt;
   hit_t                                     hit_r;
 
-  logic          [               TAG_W-1:0] write_tag;
-  logic          [               TAG_W-1:0] write_age;
+  logic          [               TAG_W-1:0] age_tag;
+  logic          [               TAG_W-1:0] age_now;
   logic          [               TAG_W-1:0] age_bound;
-  logic                                     on_time;
+  age_class_t                               age_class_nxt;
+  age_class_t                               age_class_r;
+  logic                                     age_mismatch;
+  logic                                     write_ready;
+  logic                                     write_late;
+  logic                                     hold;
+  logic                                     advance;
   logic                                     write_valid_r;
   logic                                     write_valid_nxt;
   logic          [          HIT_CODE_W-1:0] hit_code;
@@ -139,8 +155,9 @@ module fv_quadrant_collector #(
     candidates = ((waiting & ahead) != '0) ? (waiting & ahead) : waiting;
   end
 
-  assign merge_valid_nxt = (waiting != '0);
-  assign fifo_pop = merge_valid_nxt ? (candidates & (~candidates + COLUMNS_PER_QUADRANT'(1))) : '0;
+  assign merge_take = advance && (waiting != '0);
+  assign merge_valid_nxt = advance ? (waiting != '0) : merge_valid_r;
+  assign fifo_pop = merge_take ? (candidates & (~candidates + COLUMNS_PER_QUADRANT'(1))) : '0;
 
   always_comb begin
     grant_column = '0;
@@ -151,10 +168,10 @@ module fv_quadrant_collector #(
     end
   end
 
-  assign merge_pointer_nxt = merge_valid_nxt ? grant_column + LOCAL_W'(1) : merge_pointer_r;
+  assign merge_pointer_nxt = merge_take ? grant_column + LOCAL_W'(1) : merge_pointer_r;
 
   always_ff @(posedge i_clk) begin
-    if (merge_valid_nxt) begin
+    if (merge_take) begin
       merge_column_r <= grant_column;
       merge_hit_r    <= fifo_head[grant_column];
     end
@@ -165,8 +182,10 @@ module fv_quadrant_collector #(
   assign stamp_age    = i_timebase.tag[STAMP_W-1:0] - merge_hit_r.stamp;
   assign extended_tag = i_timebase.tag - TAG_W'(stamp_age);
 
+  assign hit_valid_nxt = advance ? merge_valid_r : hit_valid_r;
+
   always_ff @(posedge i_clk) begin
-    if (merge_valid_r) begin
+    if (merge_valid_r && advance) begin
       hit_r <= '{
           column: COLUMN_W'(FIRST_COLUMN) + COLUMN_W'(merge_column_r),
           row: merge_hit_r.row,
@@ -178,14 +197,41 @@ module fv_quadrant_collector #(
     end
   end
 
-  // ON-TIME CHECK
-  // The write register shows the hit in the next cycle, so its age is taken at that cycle's tag.
-  assign write_tag = i_timebase.phase0 ? i_timebase.tag : i_timebase.tag + TAG_W'(1);
-  assign write_age = write_tag - hit_r.tag;
+  // WRITE AGE
+  // A hit is written only while its age is D to D + L crossings. The hit that the write register
+  // holds next is classed against this cycle's tag, and the next cycle adds one crossing if it is
+  // a strobe cycle. The next tag is not predicted, because a strobe error lengthens the crossing.
+  assign age_tag = advance ? hit_r.tag : write_codeword_r.hit.tag;
+  assign age_now = i_timebase.tag - age_tag;
   assign age_bound = TAG_W'(READOUT_DELAY) + TAG_W'(i_config.late_bound);
-  assign on_time = (write_age <= age_bound);
 
-  assign write_valid_nxt = hit_valid_r && on_time;
+  assign age_class_nxt = '{
+          ready: age_now >= TAG_W'(READOUT_DELAY),
+          due: age_now == TAG_W'(READOUT_DELAY - 1),
+          last: age_now == age_bound,
+          late: age_now > age_bound
+      };
+
+  // The class decides the write as much as the valid bits do, so it is triplicated like them.
+  fv_tmr_reg #(
+      .WIDTH($bits(age_class_t))
+  ) u_age_class (
+      .i_clk     (i_clk),
+      .i_rst_n   (i_rst_tmr_n),
+      .i_d       (age_class_nxt),
+      .o_q       (age_class_r),
+      .o_mismatch(age_mismatch)
+  );
+
+  assign write_ready     = age_class_r.ready || (age_class_r.due && i_timebase.phase0);
+  assign write_late      = age_class_r.late || (age_class_r.last && i_timebase.phase0);
+
+  // A hit younger than D crossings stays in the write register, and the merge and hit registers
+  // wait behind it. With regular strobes every hit is old enough when it arrives.
+  assign hold            = write_valid_r && !write_ready;
+  assign advance         = !hold;
+
+  assign write_valid_nxt = hit_valid_r || hold;
 
   // ENCODE AND WRITE
   fv_secded_enc #(
@@ -196,7 +242,7 @@ module fv_quadrant_collector #(
   );
 
   always_ff @(posedge i_clk) begin
-    if (hit_valid_r) begin
+    if (hit_valid_r && advance) begin
       write_codeword_r <= '{hit: hit_r, code: hit_code};
     end
   end
@@ -205,15 +251,15 @@ module fv_quadrant_collector #(
     if (!i_rst_n) begin
       drop_valid_r <= 1'b0;
     end else begin
-      drop_valid_r <= hit_valid_r && !on_time;
+      drop_valid_r <= write_valid_r && write_late;
     end
   end
 
   always_ff @(posedge i_clk) begin
-    drop_tag_r <= hit_r.tag;
+    drop_tag_r <= write_codeword_r.hit.tag;
   end
 
-  assign o_write_valid    = write_valid_r;
+  assign o_write_valid    = write_valid_r && write_ready && !write_late;
   assign o_write_codeword = write_codeword_r;
 
   // PIPELINE CONTROL
@@ -222,14 +268,14 @@ module fv_quadrant_collector #(
   ) u_control (
       .i_clk     (i_clk),
       .i_rst_n   (i_rst_tmr_n),
-      .i_d       ({merge_pointer_nxt, merge_valid_nxt, merge_valid_r, write_valid_nxt}),
+      .i_d       ({merge_pointer_nxt, merge_valid_nxt, hit_valid_nxt, write_valid_nxt}),
       .o_q       ({merge_pointer_r, merge_valid_r, hit_valid_r, write_valid_r}),
       .o_mismatch(control_mismatch)
   );
 
   // LATENESS CHECK
-  // Every hit still waiting is compared in the strobe cycle, including the one dropped in the
-  // cycle before, whose write slot would have been this one.
+  // Every hit still waiting is compared in the strobe cycle, up to the write register, whose hit
+  // is dropped in that cycle if it has just turned late.
   assign late_check = i_timebase.phase0 && run;
   assign late_tag   = i_timebase.tag - TAG_W'(READOUT_DELAY) - TAG_W'(i_config.late_bound) - TAG_W'(1);
   assign late_stamp = late_tag[STAMP_W-1:0];
@@ -238,7 +284,7 @@ module fv_quadrant_collector #(
   assign own_late = late_check && ((fifo_late != '0)
       || (merge_valid_r && (merge_hit_r.stamp == late_stamp))
       || (hit_valid_r && (hit_r.tag[STAMP_W-1:0] == late_stamp))
-      || (drop_valid_r && (drop_tag_r[STAMP_W-1:0] == late_stamp)));
+      || (write_valid_r && (write_codeword_r.hit.tag[STAMP_W-1:0] == late_stamp)));
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -300,7 +346,7 @@ module fv_quadrant_collector #(
     if (!i_rst_n) begin
       mismatch_r <= 1'b0;
     end else begin
-      mismatch_r <= (fifo_mismatch != '0) || control_mismatch || index_mismatch;
+      mismatch_r <= (fifo_mismatch != '0) || control_mismatch || age_mismatch || index_mismatch;
     end
   end
 
