@@ -117,13 +117,15 @@ for the next cycle. Comparing ages also catches the crossings passed over when t
 lowered. A latch that is read or found late in the strobe cycle takes that cycle's new hit.
 
 **Wait of a held hit.** We bound the wait in crossings for the worst backpressure of the
-collector. Nothing stalls the merge, because the ring takes or drops each write in the cycle it is
-shown. The merge pops one hit per cycle and serves the four column FIFOs round robin, so a full
-FIFO is popped within four cycles. In the cycle after the pop the bus register moves into the FIFO
-and the column reads again. With all four columns of a quadrant backed up, a column is therefore
-read once every four cycles, that is once in two crossings. A hit latched in the strobe cycle of
-crossing ``x`` sees its first read at most four cycles later, and its 16th read comes at most 60
-cycles after that, in crossing ``x + 32``.
+collector with a regular strobe. The merge then never stalls, because the ring takes or drops each
+write in the cycle it is shown. The merge pops one hit per cycle and serves the four column FIFOs
+round robin, so a full FIFO is popped within four cycles. In the cycle after the pop the bus
+register moves into the FIFO and the column reads again. With all four columns of a quadrant
+backed up, a column is therefore read once every four cycles, that is once in two crossings. A hit
+latched in the strobe cycle of crossing ``x`` sees its first read at most four cycles later, and
+its 16th read comes at most 60 cycles after that, in crossing ``x + 32``. After a strobe error the
+collector's write register can also hold the merge (see Quadrant collector), which only delays
+reads that the late check below bounds anyway.
 
 The late check comes first. A latch whose age reaches ``D + L + 1`` in a strobe cycle drops its
 hit in that cycle and takes the new one, so the hit of crossing ``x`` is read by the end of
@@ -142,8 +144,12 @@ Quadrant collector
 ------------------
 
 The collector is a four-stage pipeline from the column bus to the ring. With the two stages of the
-column readout, it makes the readout delay ``D`` of 3 crossings (``READOUT_DELAY`` in ``fv_pkg``)
-the shortest path from capture to ring write.
+column readout, a hit takes at least six cycles from capture to ring write, which with a regular
+strobe is the readout delay ``D`` of 3 crossings (``READOUT_DELAY`` in ``fv_pkg``), as in the
+table below. A crossing lengthened by a strobe error brings its hits to the write register early,
+and the write register holds a hit until its crossing is ``D`` crossings old. No hit is therefore
+stored before the index entry of its crossing plus ``D``, where the search of a window starting at
+that crossing begins.
 
 ====================  =========================  =============================================
 Cycle                 Module                     Register loaded at the end of the cycle
@@ -153,7 +159,7 @@ Cycle                 Module                     Register loaded at the end of t
 2                     ``fv_column_fifo``         push into the column FIFO
 3                     ``fv_quadrant_collector``  round-robin pop into ``merge_hit_r``
 4                     ``fv_quadrant_collector``  stamp extended to the 10-bit tag in ``hit_r``
-5                     ``fv_quadrant_collector``  on-time check, SECDED encode into
+5                     ``fv_quadrant_collector``  age class, SECDED encode into
                                                  ``write_codeword_r``
 6 (phase 0, ``x+3``)  ``fv_ring_manager``        bank write, write pointer step
 ====================  =========================  =============================================
@@ -162,19 +168,25 @@ The merge serves the four column FIFOs round robin, starting after the column se
 column FIFO holds four entries in ``fv_ram_flop`` with one read port per entry, so that all stamps
 can be compared in one cycle. Stamp extension takes the latest crossing, up to the current one,
 whose low six bits equal the stamp. An assertion checks that a merged hit is less than 32 crossings
-old (``STAMP_AGE_LIMIT``). The on-time check takes the tag of the cycle in which the write register
-is shown and compares the age with ``D + L``. A hit that fails is not written, and its tag is
-reported late and counted.
+old (``STAMP_AGE_LIMIT``).
+
+The write register's hit is written only while its age at the tag of that cycle is ``D`` to
+``D + L`` crossings. To keep the compare out of the write cycle, the age is classed one cycle
+ahead against the current tag (``D`` or more, ``D - 1``, ``D + L``, above ``D + L``) in a
+triplicated register, and the write cycle adds one crossing if it is a strobe cycle. A younger hit
+is held, and the merge and hit registers wait behind it. An older hit is not written, and its tag
+is reported late and counted. ``o_write_valid`` is thus two gates after the votes of the write
+valid bit, the age class and the phase.
 
 **Late reports.** In each phase-0 cycle the collector forms the late tag ``t - D - L - 1`` and
-compares its low six bits with each hit still waiting in the column FIFOs, the merge and hit
-registers and the hit dropped in the previous cycle. The result is combined with the column
-readout's late pulses in the next cycle. ``fv_late_reporter`` gives the matcher at most one late
-tag per cycle. The cycle after a check carries its result, and any other cycle carries the oldest
-pending tag from a 64-bit book indexed by age. Pending tags come from write-side drops and from
-crossings passed over when the late bound is lowered. The book counts ages from a local copy of the
-last cycle's tag and moves up one place in each strobe cycle, and a tag leaves at the top when it
-turns 64 crossings old. The search and the drop therefore never wait for the incoming tag.
+compares its low six bits with each hit still waiting in the column FIFOs and the merge, hit and
+write registers. The result is combined with the column readout's late pulses in the next cycle.
+``fv_late_reporter`` gives the matcher at most one late tag per cycle. The cycle after a check
+carries its result, and any other cycle carries the oldest pending tag from a 64-bit book indexed
+by age. Pending tags come from write-side drops and from crossings passed over when the late bound
+is lowered. The book counts ages from a local copy of the last cycle's tag and moves up one place
+in each strobe cycle, and a tag leaves at the top when it turns 64 crossings old. The search and
+the drop therefore never wait for the incoming tag.
 
 **Index.** ``fv_crossing_index`` writes entry ``tag`` in each phase-0 cycle with the ring write
 pointer from before that cycle's write, and its 5-bit code. Phase-1 cycles form the read slot. A
@@ -193,7 +205,7 @@ the ring holds 1,024 entries, in which case the hit is dropped and its tag goes 
 A read is refused (``o_read_ready`` low) in a cycle whose accepted write goes to the same bank. A
 full flag is kept beside the write pointer, with its next value formed in parallel for a retire
 move and for none, so the ready is a few gates after registers (the full flag, bit 0 of the write
-pointer, the collector's write register and the run flag). The
+pointer, the collector's write valid bit and age class, the phase and the run flag). The
 engine keeps the read on the port, and because successive writes alternate banks it goes through in
 the next cycle. Only the bank select lies between the macro outputs and ``read_data_r``. Read data
 are valid two cycles after acceptance (``a_read_returns``).
@@ -393,12 +405,13 @@ The clock period is 12.5 ns. We keep the logic between registers short in each u
   stages of two conditional subtractions and a final stage (``fv_trigger_bcid``).
 * Column readout. The hit count is added in two stages, column tallies and then their sum, and the
   late and lost sums are registered before the spreaders.
-* Collector. Merge, stamp extension and the on-time check with encoding each take a stage. The
-  index output goes straight into ``rdata_r`` and is decoded in the next stage.
+* Collector. Merge, stamp extension and the age class with encoding each take a stage, and the
+  write valid is two gates after them. The index output goes straight into ``rdata_r`` and is
+  decoded in the next stage.
 * Ring. Only the bank select lies between the macro outputs and ``read_data_r``
   (``fv_ring_manager`` allows for a slow-corner access of 6.5 ns). The range tables register
   their leaving limit and their compare results, so the vote, the age compare and leave and clip
-  take three cycles. ``o_read_ready`` is formed from registers and the collector's write register.
+  take three cycles. ``o_read_ready`` is formed from registers and the collector's write valid.
 * Matcher. Trigger FIFO words are decoded into registers (``entry_r``, ``head_r``) before the
   engines and the framer use them, which keeps the six-port array multiplexer and the decoder off
   their state logic. The head word is registered before its decoder. ``fv_hit_filter`` checks,
