@@ -83,8 +83,9 @@ and the sticky status bit is set. The first BC0 after reset is never counted as 
 touches the crossing tag, the ring or pending triggers.
 
 Every crossing is judged with the ``ORBIT_LENGTH`` in force in its second cycle. That value decides
-the wrap at its end, whether a BC0 in the next crossing is on orbit, and the header BCID of a
-trigger it accepts. A BC0 in the crossing after the one in which ``ORBIT_LENGTH`` was lowered to the
+the header BCID of a trigger it accepts and, where the crossing lasts two cycles, the wrap at its
+end and whether a BC0 in the next crossing is on orbit. A crossing lengthened by a strobe error
+takes these two from its last cycle instead. A BC0 in the crossing after the one in which ``ORBIT_LENGTH`` was lowered to the
 BCID or below is therefore off orbit.
 
 Front end
@@ -98,13 +99,15 @@ lost: the pixel's 8-bit lost-hit counter and the lost-hit counter step. The colu
 every pixel of a column within 16 reads of that column.
 
 Hits wait in the readout pipeline for at least ``D`` crossings before they are stored, where the
-readout delay ``D`` is 3. A hit of crossing ``x`` is on time if it is stored by the end of crossing
+readout delay ``D`` is 3. A hit of crossing ``x`` is stored no earlier than the strobe cycle of
+crossing ``x + D``, whatever the lengths of the crossings in between. A hit of crossing ``x`` is on time if it is stored by the end of crossing
 ``x + D + L``, where ``L`` is the late bound (register ``LATE_BOUND``). At the start of crossing
 ``t`` every hit of crossing ``t - D - L - 1`` still waiting is late. A late hit is discarded, counted
 in the late-hit counter and its crossing is entered in the quadrant's late-loss table. Each quadrant
 stores at most one hit per cycle and the first store of a crossing's hits comes ``D`` crossings
 after it, so at most ``2 (L + 1)`` hits of one crossing in one quadrant are on time (18 at
-``L = 8``). A calibration pulse on more pixels of a quadrant than that loses the
+``L = 8``), and one more for every cycle by which strobe errors lengthen crossings ``x + D`` to
+``x + D + L``. A calibration pulse on more pixels of a quadrant than that loses the
 rest as late hits, and their frames carry the late flag.
 
 A held hit leaves its pixel by the late check at the latest. A hit of crossing ``x`` that has not
@@ -145,7 +148,8 @@ so is the second of two calibration L1As that fall due in one crossing (possible
 free again in the crossing in which it falls due, so a CAL in that crossing can take it.
 ``LATENCY`` and ``CAL_DELAY`` are read when the command is sampled, and each internal L1A keeps
 the ``LATENCY`` read with its own CAL. ``o_inject`` takes
-``INJECT_ENABLE`` as it is in the cycle after the CAL is sampled and holds it through crossing
+``INJECT_ENABLE`` as it is in the last cycle of the CAL's crossing (the cycle after the CAL is
+sampled unless a strobe error lengthened that crossing) and holds it through crossing
 ``C``. A source change applies to commands sampled from the cycle in which the write takes effect.
 The hit count of crossing ``x`` is judged two cycles after its strobe cycle, with the
 ``TRIGGER_SOURCE`` and ``SELF_THRESHOLD`` in force then, and with the ``PIXEL_MASK`` in force when
@@ -467,7 +471,8 @@ register write and a command or hit           a command or hit sampled in the cy
                                               the write takes effect, and to hit counts judged
                                               from then
 ``ORBIT_LENGTH`` change                       each crossing uses the value in force in its second
-                                              cycle
+                                              cycle, a lengthened one its last cycle for the wrap
+                                              and the BC0 check
 BC0 after ``ORBIT_LENGTH`` is lowered         off orbit in the crossing after the write if the new
                                               length is at or below the BCID of the crossing in
                                               which the write takes effect
@@ -475,8 +480,8 @@ trigger accepted as ``ORBIT_LENGTH`` changes  uses the new length; if that is at
                                               ``BCID_now``, the header BCID is
                                               ``BCID_now - (age(T) mod ORBIT_LENGTH)``
 ``PIXEL_MASK`` write, pixel holding a hit     the held hit is still read out
-``INJECT_ENABLE`` write and a CAL             ``o_inject`` takes the value in force in the cycle
-                                              after the CAL is sampled
+``INJECT_ENABLE`` write and a CAL             ``o_inject`` takes the value in force in the last
+                                              cycle of the CAL's crossing
 CAL while a calibration trigger waits         each CAL schedules its own internal L1A
 CAL with four calibration L1As waiting        no place, and its L1A is counted as ignored
 CAL in the crossing in which a waiting        it takes the place of the L1A that falls due
@@ -496,7 +501,7 @@ Quantity                                    Value
 readout delay ``D``                         3 crossings
 retention ``R``                             ``LATENCY + before + after + L_search + D + 2``
 expiry age                                  960 crossings
-on-time hits per quadrant and crossing      ``2 (L + 1)``
+on-time hits per quadrant and crossing      ``2 (L + 1)`` with regular strobes
 lost second hit after the held hit          within 18 crossings
 busy on trigger FIFO places                 24 of 32 places taken
 busy on ring space                          free entries below ``RING_BUSY_FREE``
