@@ -85,8 +85,8 @@ touches the crossing tag, the ring or pending triggers.
 Every crossing is judged with the ``ORBIT_LENGTH`` in force in its second cycle. That value decides
 the header BCID of a trigger it accepts and, where the crossing lasts two cycles, the wrap at its
 end and whether a BC0 in the next crossing is on orbit. A crossing lengthened by a strobe error
-takes these two from its last cycle instead. A BC0 in the crossing after the one in which ``ORBIT_LENGTH`` was lowered to the
-BCID or below is therefore off orbit.
+takes these two from its last cycle instead. A BC0 in the crossing after the one in which
+``ORBIT_LENGTH`` was lowered to the BCID or below is therefore off orbit.
 
 Front end
 ---------
@@ -100,15 +100,15 @@ every pixel of a column within 16 reads of that column.
 
 Hits wait in the readout pipeline for at least ``D`` crossings before they are stored, where the
 readout delay ``D`` is 3. A hit of crossing ``x`` is stored no earlier than the strobe cycle of
-crossing ``x + D``, whatever the lengths of the crossings in between. A hit of crossing ``x`` is on time if it is stored by the end of crossing
-``x + D + L``, where ``L`` is the late bound (register ``LATE_BOUND``). At the start of crossing
-``t`` every hit of crossing ``t - D - L - 1`` still waiting is late. A late hit is discarded, counted
-in the late-hit counter and its crossing is entered in the quadrant's late-loss table. Each quadrant
-stores at most one hit per cycle and the first store of a crossing's hits comes ``D`` crossings
-after it, so at most ``2 (L + 1)`` hits of one crossing in one quadrant are on time (18 at
-``L = 8``), and one more for every cycle by which strobe errors lengthen crossings ``x + D`` to
-``x + D + L``. A calibration pulse on more pixels of a quadrant than that loses the
-rest as late hits, and their frames carry the late flag.
+crossing ``x + D``, whatever the lengths of the crossings in between. A hit of crossing ``x`` is on
+time if it is stored by the end of crossing ``x + D + L``, where ``L`` is the late bound (register
+``LATE_BOUND``). At the start of crossing ``t`` every hit of crossing ``t - D - L - 1`` still
+waiting is late. A late hit is discarded, counted in the late-hit counter and its crossing is
+entered in the quadrant's late-loss table. Each quadrant stores at most one hit per cycle and the
+first store of a crossing's hits comes ``D`` crossings after it, so at most ``2 (L + 1)`` hits of
+one crossing in one quadrant are on time (18 at ``L = 8``), and one more for every cycle by which
+strobe errors lengthen crossings ``x + D`` to ``x + D + L``. A calibration pulse on more pixels of a
+quadrant than that loses the rest as late hits, and their frames carry the late flag.
 
 A held hit leaves its pixel by the late check at the latest. A hit of crossing ``x`` that has not
 been read by the end of crossing ``x + D + L`` is discarded as late in the next strobe cycle, and
