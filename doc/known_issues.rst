@@ -49,10 +49,10 @@ Weaknesses
 * An overflow record counts at most 4,095 triggers before and 4,095 after an EC0. Further
   triggers while it waits step the overflow counter but get no frame, as the specification
   states. Reaching this needs the link to stall for about 4 ms at 1 MHz.
-* With strobe errors, read slots of the index can come four or more cycles apart, and a lookup
-  may then win two slots in a row. The assertion that a passed-over retire request is granted in
-  the next slot does not apply there. The wait stays bounded by the two lookups per trigger of
-  each engine.
+* In a crossing lengthened by a strobe error the read slots of the index come in consecutive
+  cycles, so the assertion that a passed-over retire request is granted in the next slot checks
+  nothing there. A granted lookup keeps the index busy for three cycles, so the retire request
+  still gets the next free slot.
 * The quadrant engine searches one trigger at a time. At 1 MHz this is comfortable, but a unit
   test at 2.4 MHz with 7/7 windows and a slow ring fell behind and filled the ring (losses
   flagged).
@@ -98,12 +98,6 @@ Weaknesses
   the sweep's check and its write-back. It is not a row of the mutant table.
 * The top-level harness drives complete I2C byte pairs, so an incomplete register pair and a START
   or STOP inside a byte are tested only in the unit testbenches.
-* A strobe error that makes crossing ``x`` three or four cycles long lets the hits of crossings
-  ``x - 2`` to ``x`` reach the ring before the index entry of their crossing + ``D`` is written.
-  The collector's assertion ``a_write_not_early`` fires, and a window that starts at one of these
-  crossings misses that crossing's hits without a flag. The top-level tests ``strobe_extra`` and
-  ``strobe_late`` show both. ``strobe_errors_random`` fails on the assertion alone, because none of
-  its windows starts at such a crossing. All three are known failures.
 * The model and the harness are inexact in places no current test reaches. The model clears
   every counter at a CLEAR as if its events showed four cycles after their strobe, while
   COUNTER[26] shows them nine cycles after. It judges a crossing's self-trigger count in the
