@@ -110,6 +110,7 @@ module tb_matcher;
   bit retire_override[Q];
   int retire_override_to[Q];
   bit drop_model;  // drop ranges come from the ring model, not the test
+  int accept_lead;  // cycles from the acceptance pulse to the FIFO write, 4 in the chip
   bit hold_reset;
   bit [TMR_COPIES-1:0] copy_reset;
 
@@ -143,6 +144,9 @@ module tb_matcher;
   int written[Q];  // writes since reset
   int retired[Q];
   int retire_tag_abs[Q];
+  bit retire_started[Q];
+  int latency_sample;  // LATENCY as sampled in the last strobe cycle
+  int retire_latency;  // the sample of the cycle before, which the retention takes
   int index_pointer[Q][TAGS];
   int index_crossing[Q][TAGS];
   stored_hit ring_log[Q][$];
@@ -184,10 +188,16 @@ module tb_matcher;
   bit send_request;
   int send_age;
   int send_type;
+  bit send_at_tag;  // the trigger takes send_tag as T instead of an age
+  int send_tag;
   bit send_ec0;
   int last_trigger_crossing;
   trigger_record sent_trigger;
   bit sent_ec0;
+  logic accepted;
+  logic [TAG_W-1:0] accepted_tag;
+  trigger_record accept_queue[$];  // accepted, not yet written to the FIFO
+  int accept_due[$];
 
   function automatic int crossing_of(input int at_cycle);
     return at_cycle >>> 1;
@@ -207,6 +217,7 @@ module tb_matcher;
       written[q] = 0;
       retired[q] = 0;
       retire_tag_abs[q] = 0;
+      retire_started[q] = 1'b0;
       for (int t = 0; t < TAGS; t++) begin
         index_pointer[q][t]  = 0;
         index_crossing[q][t] = -1;
@@ -244,6 +255,10 @@ module tb_matcher;
     last_trigger_crossing = -100;
     sent_trigger = null;
     sent_ec0 = 1'b0;
+    accept_queue.delete();
+    accept_due.delete();
+    latency_sample = int'(config_bundle.latency);
+    retire_latency = latency_sample;
   endtask
 
   // EXPECTED SEARCH RESULT
@@ -964,11 +979,14 @@ module tb_matcher;
     loss_range_t [Q-1:0][LOSS_RANGES-1:0] ranges_next;
     for (int q = 0; q < Q; q++) begin
       int limit;
+      bit apply;
+      // nothing leaves before the first retire move
       limit = retire_tag_abs[q] - D;
+      apply = retire_started[q] && (cycle % 2 == 0);
       for (int r = 0; r < LOSS_RANGES; r++) begin
-        if ((cycle % 2 == 0) && drop_live[q][r] && (drop_last[q][r] < limit)) begin
+        if (apply && drop_live[q][r] && (drop_last[q][r] < limit)) begin
           drop_live[q][r] = 1'b0;
-        end else if ((cycle % 2 == 0) && drop_live[q][r] && (drop_first[q][r] < limit)) begin
+        end else if (apply && drop_live[q][r] && (drop_first[q][r] < limit)) begin
           drop_first[q][r] = limit;
         end
         ranges_next[q][r].valid = drop_live[q][r];
@@ -984,16 +1002,19 @@ module tb_matcher;
   // RETIREMENT
   // Every other crossing the retire pointer moves to the index entry of the older of the
   // retention horizon and the engine hold, as the ring-buffer manager does. A hold older than
-  // the expiry age counts as that age.
+  // the expiry age counts as that age. The retention takes LATENCY as sampled in the last strobe
+  // cycle, a cycle late. The retire crossing only moves forward, and until its first move it
+  // reads D + 1 crossings ahead of the tag.
   task automatic retire();
     int c;
     int retention;
     int target;
     int hold_age;
+    int shown;  // retire crossing shown to the matcher
     logic [Q-1:0][RING_PTR_W-1:0] pointer_next;
     logic [Q-1:0][TAG_W-1:0] crossing_next;
     c = now_crossing();
-    retention = int'(config_bundle.latency) + 2 * 7 + int'(config_bundle.search_late_bound) + D + 2;
+    retention = retire_latency + 2 * 7 + int'(config_bundle.search_late_bound) + D + 2;
     for (int q = 0; q < Q; q++) begin
       if (retire_override[q]) begin
         retired[q] = retire_override_to[q];
@@ -1009,14 +1030,22 @@ module tb_matcher;
           if (moved > retired[q]) begin
             retired[q] = moved;
           end
-          retire_tag_abs[q] = target;
+          if (!retire_started[q] || (target > retire_tag_abs[q])) begin
+            retire_tag_abs[q] = target;
+          end
+          retire_started[q] = 1'b1;
         end
       end
-      pointer_next[q]  = RING_PTR_W'(retired[q] % (2 * RING_DEPTH));
-      crossing_next[q] = TAG_W'(modulo(retire_tag_abs[q], TAGS));
+      shown = retire_started[q] ? retire_tag_abs[q] : crossing_of(cycle + 1) + D + 1;
+      pointer_next[q] = RING_PTR_W'(retired[q] % (2 * RING_DEPTH));
+      crossing_next[q] = TAG_W'(modulo(shown, TAGS));
     end
     retire_pointer  <= pointer_next;
     retire_crossing <= crossing_next;
+    retire_latency = latency_sample;
+    if (cycle % 2 == 0) begin
+      latency_sample = int'(config_bundle.latency);
+    end
   endtask
 
   // SEARCHES
@@ -1087,38 +1116,56 @@ module tb_matcher;
   endtask
 
   // TRIGGER AND EC0 DRIVE
+  // The acceptance pulse carries T to the matcher accept_lead cycles ahead of the FIFO write, as
+  // the stages of the timing unit delay the trigger and EC0 alike. The entry takes the window and
+  // late bound in force at the write.
   task automatic drive_trigger();
     trigger_valid <= 1'b0;
     ec0 <= 1'b0;
+    accepted <= 1'b0;
     sent_trigger = null;
     sent_ec0 = 1'b0;
     if (send_request && (crossing_of(cycle + 1) != last_trigger_crossing)) begin
       trigger_record t;
       t = new();
-      t.index = triggers.size();
-      t.tag = crossing_of(cycle + 1) - send_age;
+      t.tag = send_at_tag ? send_tag : crossing_of(cycle + 1) - send_age;
       t.l1id = l1id_next;
       t.bcid = modulo(t.tag * 7 + bcid_seed, 3564);
       t.trigger_type = send_type;
-      t.window_before = int'(config_bundle.window_before);
-      t.window_after = int'(config_bundle.window_after);
-      t.late_bound = int'(config_bundle.search_late_bound);
       t.accept_cycle = cycle + 1;
-      trigger_valid <= 1'b1;
-      trigger.trigger_type <= 2'(send_type);
-      trigger.tag <= TAG_W'(modulo(t.tag, TAGS));
-      trigger.l1id <= L1ID_W'(t.l1id);
-      trigger.bcid <= BCID_W'(t.bcid);
+      accepted <= 1'b1;
+      accepted_tag <= TAG_W'(modulo(t.tag, TAGS));
+      accept_queue.push_back(t);
+      accept_due.push_back(cycle + 1 + accept_lead);
       l1id_next = (l1id_next + 1) % 4096;
       last_trigger_crossing = crossing_of(cycle + 1);
-      sent_trigger = t;
       send_request = 1'b0;
     end
     if (send_ec0) begin
-      ec0 <= 1'b1;
-      sent_ec0  = 1'b1;
+      accept_queue.push_back(null);
+      accept_due.push_back(cycle + 1 + accept_lead);
       l1id_next = 0;
       send_ec0  = 1'b0;
+    end
+    while ((accept_due.size() != 0) && (accept_due[0] == cycle + 1)) begin
+      trigger_record t;
+      void'(accept_due.pop_front());
+      t = accept_queue.pop_front();
+      if (t == null) begin
+        ec0 <= 1'b1;
+        sent_ec0 = 1'b1;
+        continue;
+      end
+      t.index = triggers.size();
+      t.window_before = int'(config_bundle.window_before);
+      t.window_after = int'(config_bundle.window_after);
+      t.late_bound = int'(config_bundle.search_late_bound);
+      trigger_valid <= 1'b1;
+      trigger.trigger_type <= 2'(t.trigger_type);
+      trigger.tag <= TAG_W'(modulo(t.tag, TAGS));
+      trigger.l1id <= L1ID_W'(t.l1id);
+      trigger.bcid <= BCID_W'(t.bcid);
+      sent_trigger = t;
     end
   endtask
 
@@ -1130,11 +1177,13 @@ module tb_matcher;
   // CYCLE PROCESS
   // Runs at every edge on the values of the cycle that just ended and drives the next cycle.
   int next_cycle;
+  int next_crossings;
   int reset_cycles;
 
   task automatic drive_idle();
     trigger_valid <= 1'b0;
     ec0 <= 1'b0;
+    accepted <= 1'b0;
     lookup_done <= '0;
     read_data_valid <= '0;
     late_valid <= '0;
@@ -1165,6 +1214,7 @@ module tb_matcher;
         end else if (send_request) begin
           trigger_valid <= 1'b1;
           trigger <= '{trigger_type: TRIGGER_EXTERNAL, tag: '0, l1id: '0, bcid: '0};
+          accepted <= 1'b1;
         end
         next_cycle = 0;
       end else begin
@@ -1201,11 +1251,9 @@ module tb_matcher;
       rst_tmr_n <= hold_reset ? '0 : ~copy_reset;
       timebase.phase0 <= (next_cycle % 2) == 0;
       timebase.tag <= TAG_W'(crossing_of(next_cycle) % TAGS);
-      timebase.crossings <= CROSSINGS_W'((crossing_of(
-          next_cycle
-      ) > TAGS) ? TAGS : crossing_of(
-          next_cycle
-      ));
+      // The time base counts the first crossing after reset, crossing 0 here, as 1.
+      next_crossings = crossing_of(next_cycle) + 1;
+      timebase.crossings <= CROSSINGS_W'((next_crossings > TAGS) ? TAGS : next_crossings);
       cycle = next_cycle;
     end
   end
@@ -1277,6 +1325,8 @@ module tb_matcher;
     ring_low_random = 1'b0;
     copy_reset = '0;
     drop_model = 1'b0;
+    accept_lead = 4;
+    send_at_tag = 1'b0;
     config_bundle = '0;
     config_bundle.latency = LATENCY_W'(20);
     set_window(1, 1);
@@ -1306,7 +1356,8 @@ module tb_matcher;
   endtask
 
   function automatic bit model_idle();
-    if ((entries.size() != 0) || record_valid || send_request || send_ec0) begin
+    if ((entries.size() != 0) || record_valid || send_request || send_ec0
+        || (accept_queue.size() != 0)) begin
       return 1'b0;
     end
     for (int q = 0; q < Q; q++) begin
@@ -2139,6 +2190,8 @@ module tb_matcher;
 
   task automatic test_reset_in_traffic();
     begin_test("reset in traffic and a trigger in the first cycle after it");
+    // the trigger after reset enters the FIFO in its acceptance cycle
+    accept_lead = 0;
     wait_crossing(40);
     for (int k = 0; k < 6; k++) begin
       send_trigger(20);
@@ -2306,7 +2359,8 @@ module tb_matcher;
     reuse_cycle = -1;
     for (int waited = 0; (reuse_cycle < 0) && (waited < 20000); waited++) begin
       @(negedge clk);
-      if ((occupancy < TRIGGER_DEPTH) && !record_valid && !send_request && !trigger_valid) begin
+      if ((occupancy < TRIGGER_DEPTH) && !record_valid && !send_request
+          && (accept_queue.size() == 0) && !trigger_valid) begin
         send_request = 1'b1;
         send_age = 20;
         send_type = int'(TRIGGER_EXTERNAL);
@@ -2373,6 +2427,103 @@ module tb_matcher;
     end_test();
   endtask
 
+  // Every hit of a stretch of crossings turns late, and the stretch is retired under LATENCY 20.
+  // LATENCY is then raised, so that a trigger's window lies in the stretch. No quadrant stored a
+  // hit of the window, and each must still report it expired. Its late ranges may have left with
+  // the retirement, so the late flag is not compared.
+  task automatic test_lost_window_retired();
+    trigger_record t;
+    int lost_from;
+    begin_test("retired window whose hits were all late");
+    set_window(3, 3);
+    for (int q = 0; q < Q; q++) begin
+      hit_chance[q] = 500;
+    end
+    wait_crossing(40);
+    lost_from   = now_crossing();
+    late_chance = 1000;
+    wait_crossing(lost_from + 40);
+    late_chance = 0;
+    wait_crossing(lost_from + 100);
+    config_bundle.latency = LATENCY_W'(120);
+    wait_crossing(lost_from + 138);
+    send_trigger(120);
+    t = last_trigger();
+    if ((t.tag - t.window_before < lost_from) || (t.tag + t.window_after > lost_from + 30)) begin
+      fail($sformatf("window of T %0d outside the lost crossings from %0d", t.tag, lost_from));
+    end
+    for (int q = 0; q < Q; q++) begin
+      t.mode[q] = HITS_NONE;
+      t.status[q][2] = 1'b1;
+      t.status_mask[q][1] = 1'b0;
+    end
+    expect_count[COUNT_EXPIRED_TRIGGERS] = 1;
+    end_test();
+  endtask
+
+  // A trigger's command is sampled under LATENCY 120, and LATENCY falls to 16 one to ten cycles
+  // after that strobe cycle. Retirement must keep the window until the search, so every hit
+  // arrives and no flag is set.
+  task automatic test_latency_drop_after_accept();
+    int strobe_cycle;
+    begin_test("LATENCY lowered just after an acceptance");
+    for (int q = 0; q < Q; q++) begin
+      hit_chance[q] = 500;
+    end
+    config_bundle.latency = LATENCY_W'(120);
+    wait_crossing(140);
+    for (int offset = 1; offset <= 10; offset++) begin
+      // accepted in the cycle after the strobe cycle, with the pulse in the matcher a cycle later
+      @(negedge clk);
+      while (cycle % 2 == 0) begin
+        @(negedge clk);
+      end
+      strobe_cycle = cycle - 1;
+      send_age = 120;
+      send_type = int'(TRIGGER_EXTERNAL);
+      send_request = 1'b1;
+      while (cycle < strobe_cycle + offset) begin
+        @(negedge clk);
+      end
+      config_bundle.latency = LATENCY_W'(16);
+      wait_idle(4000);
+      config_bundle.latency = LATENCY_W'(120);
+      wait_crossing(now_crossing() + 130);
+    end
+    if (hits_checked == 0) begin
+      fail("the triggers found no hits");
+    end
+    end_test();
+  endtask
+
+  // Windows that start at the first crossing after reset or before it. The time base counts the
+  // first crossing after reset, crossing 0 here, as 1, so a window from crossing -1 here on
+  // reaches back before the reset. A window whose first index entry is written is searched.
+  task automatic test_windows_at_reset();
+    trigger_record t;
+    begin_test("windows starting at the last reset");
+    wait_crossing(12);
+    send_at_tag = 1'b1;
+    for (int first = -4; first <= 0; first++) begin
+      send_tag = first + 1;
+      send_trigger(0);
+      t = last_trigger();
+      for (int q = 0; q < Q; q++) begin
+        t.status[q][2] = first < 0;
+        if (first + D < 0) begin
+          t.mode[q] = HITS_NONE;
+        end
+      end
+    end
+    send_at_tag = 1'b0;
+    expect_count[COUNT_EXPIRED_TRIGGERS] = 4;
+    wait_idle(2000);
+    if (hits_checked == 0) begin
+      fail("the windows after reset found no hits");
+    end
+    end_test();
+  endtask
+
   // Poisson triggers and hits with random backpressure, checked event by event.
   task automatic test_random(input int seed, input int crossings, input int trigger_chance,
                              input bit self_trigger);
@@ -2434,6 +2585,8 @@ module tb_matcher;
     timebase = '0;
     trigger_valid = 1'b0;
     trigger = '0;
+    accepted = 1'b0;
+    accepted_tag = '0;
     ec0 = 1'b0;
     lookup_done = '0;
     lookup_response = '0;
@@ -2501,6 +2654,12 @@ module tb_matcher;
     if ((only < 0) || (only == 26)) test_loss_flags_kept_past_expiry();
     test_count = 27;
     if ((only < 0) || (only == 27)) test_sweep_repair_deep_entry();
+    test_count = 28;
+    if ((only < 0) || (only == 28)) test_lost_window_retired();
+    test_count = 29;
+    if ((only < 0) || (only == 29)) test_latency_drop_after_accept();
+    test_count = 30;
+    if ((only < 0) || (only == 30)) test_windows_at_reset();
     test_count = 19;
     if ((only < 0) || (only == 19)) test_random(101, 4000, 25, 1'b0);
     test_count = 20;

@@ -5,7 +5,7 @@ module tb_ring;
 
   localparam int D = READOUT_DELAY;
   localparam int SERVE_LIMIT = 4;  // crossings a retire request may wait for the slot
-  localparam int TESTS = 12;
+  localparam int TESTS = 13;
   localparam int YOUNGER_SPAN = 16;  // crossings read from the hold of a younger trigger on
 
   // Mirror of the drop table's triplicated word, for upset injection
@@ -486,15 +486,17 @@ module tb_ring;
     // status
     m_low = (RING_DEPTH - distance(m_retire, m_write)) < int'(config_bundle.ring_busy_free);
 
-    // retirement
+    // retirement, with the crossing moving forward only
     write_next = m_write + RING_PTR_W'(accept_write);
     response_distance = distance(m_response_pointer, m_write);
     live_distance = distance(m_retire, m_write);
     if (m_response_valid && m_response_usable && (response_distance <= live_distance)) begin
       if (m_retire != m_response_pointer) moves++;
-      m_retire   = m_response_pointer;
-      m_crossing = m_response_tag;
-      m_started  = 1'b1;
+      m_retire = m_response_pointer;
+      if (!m_started || (age(tag, m_response_tag) < age(tag, m_crossing))) begin
+        m_crossing = m_response_tag;
+      end
+      m_started = 1'b1;
     end
     m_response_valid = retire_done && m_request;
     m_response_usable = !retire_response.error && !retire_response.unwritten;
@@ -1154,6 +1156,33 @@ module tb_ring;
              "live drop ranges kept through single-copy flips, each counted");
   endtask
 
+  // LATENCY is raised on a drained ring. The index then answers older crossings with the retire
+  // pointer itself, and the retire crossing must stay where it is.
+  task automatic test_crossing_forward();
+    logic [TAG_W-1:0] previous_crossing;
+    int steps_back;
+    int moves_before;
+
+    begin_test("crossing_forward", 141);
+    apply_reset(2);
+    write_rate = 40;
+    run_crossings(100);
+    quiet();
+    run_crossings(60);
+    moves_before = moves;
+    settings.latency = 300;
+    steps_back = 0;
+    previous_crossing = retire_crossing;
+    repeat (2 * 400) begin
+      step();
+      if (age(tag, retire_crossing) > age(tag, previous_crossing)) steps_back++;
+      previous_crossing = retire_crossing;
+    end
+    if (steps_back != 0) $display("  retire crossing stepped back %0d times", steps_back);
+    end_test("crossing_forward", (steps_back == 0) && (moves_before > 100),
+             "retire crossing kept while older crossings were answered at the retire pointer");
+  endtask
+
   task automatic test_quiet_ring();
     begin_test("quiet_ring", 99);
     apply_reset(2);
@@ -1207,6 +1236,7 @@ module tb_ring;
     test_quiet_ring();
     test_hold_past_expiry();
     test_drop_table_upsets();
+    test_crossing_forward();
     $finish(0);
   end
 
