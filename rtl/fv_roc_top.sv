@@ -37,6 +37,11 @@ module fv_roc_top
   count_sums_t                                         steps_all;
 
   // TRIGGERS
+  logic                                                accepted;
+  logic         [     TAG_W-1:0]                       accepted_tag;
+  logic         [ LATENCY_W-1:0]                       sampled_latency;
+  logic                                                guard_valid;
+  logic         [     TAG_W-1:0]                       guard_tag;
   logic                                                trigger_valid;
   trigger_t                                            trigger;
   logic                                                ec0;
@@ -110,6 +115,9 @@ module fv_roc_top
     .o_timebase       (timebase),
     .o_trigger_valid  (trigger_valid),
     .o_trigger        (trigger),
+    .o_accepted       (accepted),
+    .o_accepted_tag   (accepted_tag),
+    .o_latency        (sampled_latency),
     .o_ec0            (ec0),
     .o_link_reset     (link_reset),
     .o_inject         (o_inject),
@@ -182,6 +190,7 @@ module fv_roc_top
       .i_release_tmr_n  (release_tmr_n),
       .i_timebase       (timebase),
       .i_config         (cfg),
+      .i_latency        (sampled_latency),
       .i_write_valid    (write_valid[quadrant]),
       .i_write_codeword (write_codeword[quadrant]),
       .o_write_pointer  (write_pointer[quadrant]),
@@ -193,6 +202,8 @@ module fv_roc_top
       .i_retire_response(retire_response[quadrant]),
       .i_hold_valid     (hold_valid[quadrant]),
       .i_hold_tag       (hold_tag[quadrant]),
+      .i_guard_valid    (guard_valid),
+      .i_guard_tag      (guard_tag),
       .i_read_valid     (read_valid[quadrant]),
       .i_read_address   (read_address[quadrant]),
       .o_read_ready     (read_ready[quadrant]),
@@ -212,6 +223,8 @@ module fv_roc_top
     .i_release_tmr_n  (release_tmr_n),
     .i_timebase       (timebase),
     .i_config         (cfg),
+    .i_accepted       (accepted),
+    .i_accepted_tag   (accepted_tag),
     .i_trigger_valid  (trigger_valid),
     .i_trigger        (trigger),
     .i_ec0            (ec0),
@@ -233,6 +246,8 @@ module fv_roc_top
     .i_ring_low       (ring_low),
     .o_hold_valid     (hold_valid),
     .o_hold_tag       (hold_tag),
+    .o_guard_valid    (guard_valid),
+    .o_guard_tag      (guard_tag),
     .o_event_valid    (event_valid),
     .o_event_word     (event_word),
     .i_event_pop      (event_pop),

@@ -29,6 +29,20 @@ package fv_matcher_pkg;
     trigger_entry_t data;   // corrected
   } entry_view_t;
 
+  // ACCEPTANCE GUARD
+  localparam logic [1:0] GUARD_SETTLE = 2'd3;  // cycles from a close until its boundary is final
+
+  // Oldest hold of the accepted triggers that an engine may not have reached yet
+  typedef struct packed {
+    logic                     open_valid;
+    logic [TAG_W-1:0]         open_tag;    // oldest hold of the open generation
+    logic                     valid;
+    logic [TAG_W-1:0]         tag;         // oldest hold of both generations
+    logic                     closed;      // the closed generation waits for the engines
+    logic [1:0]               settle;      // cycles until its boundary is final
+    logic [TRIGGER_PTR_W-1:0] boundary;    // FIFO write pointer past its last trigger
+  } guard_t;
+
   // OVERFLOW RECORD
   typedef struct packed {
     logic                      valid;
@@ -70,10 +84,14 @@ package fv_matcher_pkg;
     return entry.expired || (tag_age(now.tag, entry.tag) >= TAG_W'(EXPIRY_AGE));
   endfunction
 
-  // Crossing an engine holds for a trigger. It assumes the widest window before T, so a later
+  // Crossing held for a trigger of crossing T. It assumes the widest window before T, so a later
   // trigger captured with a wider window than the one being searched is still covered.
+  function automatic logic [TAG_W-1:0] hold_crossing(input logic [TAG_W-1:0] tag);
+    return tag - TAG_W'(WINDOW_MAX) + TAG_W'(READOUT_DELAY);
+  endfunction
+
   function automatic logic [TAG_W-1:0] hold_tag(input trigger_entry_t entry);
-    return entry.tag - TAG_W'(WINDOW_MAX) + TAG_W'(READOUT_DELAY);
+    return hold_crossing(entry.tag);
   endfunction
 
   // An engine also gives up when its hold passes the expiry age, because the ring then

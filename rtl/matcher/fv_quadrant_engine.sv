@@ -8,6 +8,10 @@ module fv_quadrant_engine
     input  logic            [    TMR_COPIES-1:0] i_rst_tmr_n,
     input  logic                                 i_run,
     input  timebase_t                            i_timebase,
+    // acceptance, four cycles ahead of the FIFO write
+    input  logic                                 i_accepted,
+    input  logic            [         TAG_W-1:0] i_accepted_tag,
+    input  logic                                 i_accepting,           // a trigger on its way
     // trigger FIFO
     input  logic            [ TRIGGER_PTR_W-1:0] i_fifo_write_pointer,
     output logic            [ TRIGGER_PTR_W-1:0] o_fifo_pointer,
@@ -23,6 +27,7 @@ module fv_quadrant_engine
     // ring
     input  logic            [    RING_PTR_W-1:0] i_write_pointer,
     input  logic            [    RING_PTR_W-1:0] i_retire_pointer,
+    input  logic            [         TAG_W-1:0] i_retire_crossing,
     output logic                                 o_read_valid,
     output logic            [   RING_ADDR_W-1:0] o_read_address,
     input  logic                                 i_read_ready,
@@ -75,6 +80,7 @@ module fv_quadrant_engine
     logic                       entry_error;
     logic                       hit_error;
     logic                       index_error;
+    logic                       unwritten;     // an index entry of the window predates the reset
     logic                       expired;
     logic                       late;          // overlaps seen since the search started
     logic                       dropped;
@@ -294,6 +300,19 @@ module fv_quadrant_engine
     marker.status.dropped     = uses_tables && result_r.dropped;
   end
 
+  // WINDOW AGAINST RETIREMENT AND RESET
+  // The pointers cannot show a retired window that stored nothing, because its lost hits left
+  // only loss ranges, and these leave with retirement. The window's first write crossing is
+  // therefore compared with the ring's retire crossing, which only moves forward. Until the
+  // first retire move the crossing reads D + 1 ahead of the tag, the greatest age, so no window
+  // counts as retired. The first crossing after reset counts as crossing 1, so a window starting
+  // at crossing 0 or earlier reaches back before the reset.
+  logic window_retired;
+  logic window_before_reset;
+
+  assign window_retired = tag_age(last_tag_r, i_retire_crossing) < tag_age(last_tag_r, start_tag);
+  assign window_before_reset = {1'b0, tag_age(i_timebase.tag, window_low)} >= i_timebase.crossings;
+
   // NEXT STATE
   engine_state_e                  state_nxt;
   logic                           abort;
@@ -323,7 +342,7 @@ module fv_quadrant_engine
   assign load_waiting = reading && !search_r.read_valid && (search_r.read != search_r.last);
 
   assign pop = i_run && i_event_pop;
-  assign lookup_failed = result_r.index_error || result_r.expired;
+  assign lookup_failed = result_r.index_error || result_r.unwritten;
   assign hold_aged = hold_r.valid && (tag_age(i_timebase.tag, hold_r.tag) > EXPIRY);
 
   // An entry not written since reset belongs to a window reaching back before the reset and is
@@ -366,6 +385,13 @@ module fv_quadrant_engine
       hold_nxt.tag = i_timebase.tag - EXPIRY;
     end
 
+    // An engine without a hold takes that of a trigger from its acceptance, four cycles before
+    // the entry can be fetched. A held trigger covers every later one whose T is no older, and
+    // the matcher's guard covers the others.
+    if (i_accepted && !hold_r.valid) begin
+      hold_nxt = '{valid: 1'b1, tag: hold_crossing(i_accepted_tag)};
+    end
+
     case (control_r.state)
       ENGINE_FETCH: begin
         if (entry_r.valid && entry_r.error) begin
@@ -379,7 +405,7 @@ module fv_quadrant_engine
         end else if (entry_r.valid) begin
           hold_nxt  = '{valid: 1'b1, tag: hold_tag(entry)};
           state_nxt = ENGINE_WAIT;
-        end else if (control_r.pointer == i_fifo_write_pointer) begin
+        end else if ((control_r.pointer == i_fifo_write_pointer) && !i_accepting) begin
           hold_nxt.valid = 1'b0;
         end
       end
@@ -404,23 +430,27 @@ module fv_quadrant_engine
           search_nxt.read = i_lookup_response.pointer;
           search_nxt.lookup_tag = end_tag;
           result_nxt.index_error = lookup_uncorrectable;
-          result_nxt.expired = i_lookup_response.unwritten;
+          result_nxt.unwritten = i_lookup_response.unwritten;
           state_nxt = ENGINE_LOOKUP_END;
         end
       end
 
+      // The window is judged against retirement and reset here. Retire targets formed before the
+      // trigger's guard reached the ring have been applied by then, and the guard and the hold
+      // keep retirement behind the window afterwards.
       ENGINE_LOOKUP_END: begin
         if (i_lookup_done) begin
           search_nxt.last = i_lookup_response.pointer;
           result_nxt.index_error = result_r.index_error || lookup_uncorrectable;
-          result_nxt.expired = result_r.expired || i_lookup_response.unwritten;
+          result_nxt.unwritten = result_r.unwritten || i_lookup_response.unwritten;
+          result_nxt.expired = result_nxt.unwritten || window_retired || window_before_reset;
           state_nxt = ENGINE_COMPARE;
         end
       end
 
-      // An empty range is never flagged expired, so a complete event without hits stays clean.
-      // After a failed lookup the pointers are not compared, and the flag set by the lookup
-      // stands.
+      // A window found retired or before the reset keeps its flag, and the hits still in the ring
+      // are read. An empty range is otherwise clean. After a failed lookup the pointers are not
+      // compared.
       ENGINE_COMPARE: begin
         state_nxt = ENGINE_MARKER;
         if (entry_r.error) begin

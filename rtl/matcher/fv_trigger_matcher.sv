@@ -12,6 +12,8 @@ module fv_trigger_matcher
     /* verilator lint_off UNUSEDSIGNAL */
     input  config_t                                           i_config,
     /* verilator lint_on UNUSEDSIGNAL */
+    input  logic                                              i_accepted,
+    input  logic            [     TAG_W-1:0]                  i_accepted_tag,
     input  logic                                              i_trigger_valid,
     input  trigger_t                                          i_trigger,
     input  logic                                              i_ec0,
@@ -35,6 +37,8 @@ module fv_trigger_matcher
     input  logic            [ QUADRANTS-1:0]                  i_ring_low,
     output logic            [ QUADRANTS-1:0]                  o_hold_valid,
     output logic            [ QUADRANTS-1:0][      TAG_W-1:0] o_hold_tag,
+    output logic                                              o_guard_valid,
+    output logic            [     TAG_W-1:0]                  o_guard_tag,
     // event FIFO writes
     output logic            [ QUADRANTS-1:0]                  o_event_valid,
     output event_word_t     [ QUADRANTS-1:0]                  o_event_word,
@@ -121,6 +125,160 @@ module fv_trigger_matcher
       .o_pop_uncorrectable(head_pop_uncorrectable)
   );
 
+  // ACCEPTANCE GUARD
+  // The timing unit's acceptance pulse comes four cycles before the FIFO write. An engine without
+  // a hold takes the trigger's hold from the pulse, and a held trigger covers every later one whose
+  // T is no older, because the engines walk the FIFO in order. A trigger whose T is older than
+  // that of an earlier one, after a LATENCY or source change, may find every engine holding a
+  // younger crossing. Such triggers enter the guard, which holds retirement until every engine
+  // has passed their entries. They form two generations. The open one takes each such trigger
+  // and closes whenever no closed one waits. The FIFO write pointer is taken as the closed
+  // generation's boundary until its last entry has been written, and the closed generation
+  // leaves once every engine pointer has reached that boundary. The guard is the oldest hold of
+  // both generations.
+  localparam logic [TAG_W-1:0] EXPIRY = TAG_W'(EXPIRY_AGE);
+  localparam logic [2:0] ACCEPT_WAIT = 3'd4;  // cycles from the pulse to the FIFO write
+
+  typedef struct packed {
+    logic             valid;
+    logic [TAG_W-1:0] tag;
+  } newest_t;
+
+  logic    [              2:0] accept_wait_r;
+  logic    [              2:0] accept_wait_nxt;
+  newest_t                     newest_r;
+  newest_t                     newest_nxt;
+  guard_t                      guard_r;
+  guard_t                      guard_nxt;
+  logic    [              2:0] guard_mismatch;
+  logic                        accept;
+  logic                        accepting;
+  logic                        inverted;
+  logic    [        TAG_W-1:0] accept_hold;
+  logic    [        TAG_W-1:0] accept_age;
+  logic    [        TAG_W-1:0] trigger_age;
+  logic    [        TAG_W-1:0] newest_age;
+  logic    [        TAG_W-1:0] open_age;
+  logic    [        TAG_W-1:0] guard_age;
+  logic                        open_older;
+  logic                        guard_older;
+  logic    [TRIGGER_PTR_W-1:0] boundary_lag;
+  logic                        engines_passed;
+  logic                        close;
+  logic                        leave;
+
+  fv_tmr_reg #(
+      .WIDTH(3)
+  ) u_accept_wait (
+      .i_clk     (i_clk),
+      .i_rst_n   (i_rst_tmr_n),
+      .i_d       (accept_wait_nxt),
+      .o_q       (accept_wait_r),
+      .o_mismatch(guard_mismatch[0])
+  );
+
+  fv_tmr_reg #(
+      .WIDTH($bits(newest_t))
+  ) u_newest (
+      .i_clk     (i_clk),
+      .i_rst_n   (i_rst_tmr_n),
+      .i_d       (newest_nxt),
+      .o_q       (newest_r),
+      .o_mismatch(guard_mismatch[1])
+  );
+
+  fv_tmr_reg #(
+      .WIDTH($bits(guard_t))
+  ) u_guard (
+      .i_clk     (i_clk),
+      .i_rst_n   (i_rst_tmr_n),
+      .i_d       (guard_nxt),
+      .o_q       (guard_r),
+      .o_mismatch(guard_mismatch[2])
+  );
+
+  assign accept = run && i_accepted;
+  assign accepting = accept || (accept_wait_r != '0);
+  assign accept_wait_nxt = accept ? ACCEPT_WAIT : accept_wait_r - 3'(accept_wait_r != '0);
+
+  // newest T accepted, which a later trigger must not be older than
+  assign trigger_age = tag_age(i_timebase.tag, i_accepted_tag);
+  assign newest_age = tag_age(i_timebase.tag, newest_r.tag);
+  assign inverted = accept && newest_r.valid && (trigger_age > newest_age);
+
+  always_comb begin
+    newest_nxt = newest_r;
+    if (newest_r.valid && (newest_age > EXPIRY)) begin
+      newest_nxt.tag = i_timebase.tag - EXPIRY;
+    end
+    if (accept && !inverted) begin
+      newest_nxt = '{valid: 1'b1, tag: i_accepted_tag};
+    end
+  end
+
+  // guard
+  assign accept_hold = hold_crossing(i_accepted_tag);
+  assign accept_age = tag_age(i_timebase.tag, accept_hold);
+  assign open_age = tag_age(i_timebase.tag, guard_r.open_tag);
+  assign guard_age = tag_age(i_timebase.tag, guard_r.tag);
+  assign open_older = guard_r.open_valid && (open_age >= accept_age);
+  assign guard_older = guard_r.valid && (guard_age >= accept_age);
+  assign boundary_lag = fifo_write_pointer - guard_r.boundary;
+
+  // An engine has reached the boundary when it lags the write pointer by no more than it does.
+  always_comb begin
+    engines_passed = 1'b1;
+    for (int q = 0; q < QUADRANTS; q++) begin
+      engines_passed &= TRIGGER_PTR_W'(fifo_write_pointer - engine_pointer[q]) <= boundary_lag;
+    end
+  end
+
+  assign close = !guard_r.closed && guard_r.open_valid;
+  assign leave = guard_r.closed && (guard_r.settle == '0) && engines_passed;
+
+  always_comb begin
+    guard_nxt = guard_r;
+
+    // A guard past the expiry age moves on with the crossing at that age, as the holds do.
+    if (guard_r.open_valid && (open_age > EXPIRY)) begin
+      guard_nxt.open_tag = i_timebase.tag - EXPIRY;
+    end
+    if (guard_r.valid && (guard_age > EXPIRY)) begin
+      guard_nxt.tag = i_timebase.tag - EXPIRY;
+    end
+
+    // The boundary follows the write pointer until the entry of the last trigger accepted
+    // before the close has been written.
+    if (guard_r.settle != '0) begin
+      guard_nxt.settle   = guard_r.settle - 2'd1;
+      guard_nxt.boundary = fifo_write_pointer + TRIGGER_PTR_W'(entry_write);
+    end
+
+    // generations
+    if (close) begin
+      guard_nxt.open_valid = 1'b0;
+      guard_nxt.closed = 1'b1;
+      guard_nxt.settle = GUARD_SETTLE;
+    end else if (leave) begin
+      guard_nxt.closed = 1'b0;
+      guard_nxt.valid = guard_r.open_valid;
+      guard_nxt.tag = guard_nxt.open_tag;
+    end
+
+    // inverted trigger
+    if (inverted && (close || !open_older)) begin
+      guard_nxt.open_valid = 1'b1;
+      guard_nxt.open_tag   = accept_hold;
+    end
+    if (inverted && (leave ? !open_older : !guard_older)) begin
+      guard_nxt.valid = 1'b1;
+      guard_nxt.tag   = accept_hold;
+    end
+  end
+
+  assign o_guard_valid = guard_r.valid;
+  assign o_guard_tag   = guard_r.tag;
+
   // QUADRANTS
   loss_range_t [QUADRANTS-1:0][   LOSS_RANGES-1:0] late_ranges;
   logic        [QUADRANTS-1:0]                     table_mismatch;
@@ -167,6 +325,9 @@ module fv_trigger_matcher
         .i_rst_tmr_n         (i_rst_tmr_n),
         .i_run               (run),
         .i_timebase          (i_timebase),
+        .i_accepted          (accept),
+        .i_accepted_tag      (i_accepted_tag),
+        .i_accepting         (accepting),
         .i_fifo_write_pointer(fifo_write_pointer),
         .o_fifo_pointer      (engine_pointer[q]),
         .i_fifo_word         (engine_word[q]),
@@ -176,6 +337,7 @@ module fv_trigger_matcher
         .i_lookup_response   (i_lookup_response[q]),
         .i_write_pointer     (i_write_pointer[q]),
         .i_retire_pointer    (i_retire_pointer[q]),
+        .i_retire_crossing   (i_retire_crossing[q]),
         .o_read_valid        (o_read_valid[q]),
         .o_read_address      (o_read_address[q]),
         .i_read_ready        (i_read_ready[q]),
@@ -230,7 +392,8 @@ module fv_trigger_matcher
     count_steps_nxt[COUNT_EXPIRED_TRIGGERS] = COUNT_STEP_W'(
         head_pop && (head_pop_expired || expired_seen_r[o_head.slot]));
     count_steps_nxt[COUNT_TMR_MATCHER] = COUNT_STEP_W'(
-        fifo_mismatch || (table_mismatch != '0) || (engine_mismatch != '0));
+        fifo_mismatch || (guard_mismatch != '0) || (table_mismatch != '0)
+        || (engine_mismatch != '0));
     count_steps_nxt[COUNT_HIT_CORRECTED] = COUNT_STEP_W'($countones(hit_corrected));
     count_steps_nxt[COUNT_HIT_UNCORRECTABLE] = COUNT_STEP_W'($countones(hit_uncorrectable));
   end
@@ -254,6 +417,20 @@ module fv_trigger_matcher
 
   a_head_pop_known :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !$isunknown(i_head_pop));
+
+  a_guard_over_open :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      guard_r.open_valid |-> (guard_r.valid && (guard_age >= open_age)));
+
+  a_guard_within_expiry :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      guard_r.valid |-> (guard_age <= EXPIRY + TAG_W'(1)));
+
+  // Every engine still short of the closed boundary lies inside the FIFO.
+  a_boundary_within_fifo :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (guard_r.closed && (guard_r.settle == '0) && !engines_passed)
+      |-> (boundary_lag < TRIGGER_PTR_W'(TRIGGER_DEPTH)));
 `endif
 
 endmodule

@@ -17,6 +17,7 @@ module fv_ring_manager
     input  timebase_t                         i_timebase,
     input  config_t                           i_config,
     /* verilator lint_on UNUSEDSIGNAL */
+    input  logic            [  LATENCY_W-1:0] i_latency,          // sampled with the last command
     input  logic                              i_write_valid,
     input  hit_codeword_t                     i_write_codeword,
     output logic            [ RING_PTR_W-1:0] o_write_pointer,
@@ -31,6 +32,8 @@ module fv_ring_manager
     /* verilator lint_on UNUSEDSIGNAL */
     input  logic                              i_hold_valid,
     input  logic            [      TAG_W-1:0] i_hold_tag,
+    input  logic                              i_guard_valid,
+    input  logic            [      TAG_W-1:0] i_guard_tag,
     input  logic                              i_read_valid,
     input  logic            [RING_ADDR_W-1:0] i_read_address,
     output logic                              o_read_ready,
@@ -45,7 +48,9 @@ module fv_ring_manager
   localparam logic [TAG_W-1:0] FIXED_RETENTION = TAG_W'(READOUT_DELAY + 2);
   localparam logic [TAG_W-1:0] DELAY = TAG_W'(READOUT_DELAY);
   localparam logic [TAG_W-1:0] EXPIRY = TAG_W'(EXPIRY_AGE);
-  localparam int TMR_REGISTERS = 7;
+  localparam logic [TAG_W-1:0] RETENTION_MAX = TAG_W'(LATENCY_MAX + 2 * ((1 << WINDOW_W) - 1)
+      + ((1 << LATE_BOUND_W) - 1) + READOUT_DELAY + 2);
+  localparam int TMR_REGISTERS = 8;
 
   // OUT OF RESET
   logic run;
@@ -71,6 +76,8 @@ module fv_ring_manager
   retire_response_t                     response_nxt;
   read_stage_t                          read_stage_r;
   read_stage_t                          read_stage_nxt;
+  logic             [        TAG_W-1:0] retention_r;
+  logic             [        TAG_W-1:0] retention_nxt;
   logic             [TMR_REGISTERS-1:0] mismatch;
 
   fv_tmr_reg #(
@@ -131,6 +138,18 @@ module fv_ring_manager
       .i_d       (read_stage_nxt),
       .o_q       (read_stage_r),
       .o_mismatch(mismatch[5])
+  );
+
+  // The largest retention out of reset keeps the first request behind every written crossing.
+  fv_tmr_reg #(
+      .WIDTH      (TAG_W),
+      .RESET_VALUE(RETENTION_MAX)
+  ) u_retention (
+      .i_clk     (i_clk),
+      .i_rst_n   (i_rst_tmr_n),
+      .i_d       (retention_nxt),
+      .o_q       (retention_r),
+      .o_mismatch(mismatch[7])
   );
 
   // OCCUPANCY
@@ -214,28 +233,39 @@ module fv_ring_manager
   assign o_read_data = read_data_r;
 
   // RETIRE TARGET
-  logic [TAG_W-1:0] retention;
+  // The retention takes LATENCY as the last command sampled it, through a register. A lowered
+  // LATENCY therefore reaches the target no sooner than the matcher's guard of a trigger whose
+  // command was sampled before the write.
   logic [TAG_W-1:0] hold_age;
+  logic [TAG_W-1:0] guard_age;
   logic             hold_older;
+  logic             guard_older;
+  logic             guard_first;
   logic             hold_expired;
   logic [TAG_W-1:0] retire_target;
 
-  assign retention = TAG_W'(i_config.latency) + TAG_W'(i_config.window_before)
+  assign retention_nxt = TAG_W'(i_latency) + TAG_W'(i_config.window_before)
       + TAG_W'(i_config.window_after) + TAG_W'(i_config.search_late_bound) + FIXED_RETENTION;
   assign hold_age = tag_age(i_timebase.tag, i_hold_tag);
-  assign hold_older = i_hold_valid && (hold_age > retention);
+  assign guard_age = tag_age(i_timebase.tag, i_guard_tag);
+  assign hold_older = i_hold_valid && (hold_age > retention_r);
+  assign guard_older = i_guard_valid && (guard_age > retention_r);
+  assign guard_first = guard_older && !(hold_older && (hold_age > guard_age));
 
-  // A hold past the expiry age stops retirement at that age instead. Dropping it would let
-  // retirement jump to the retention horizon and take the data of younger pending triggers.
-  assign hold_expired = i_hold_valid && (hold_age > EXPIRY);
+  // A hold or guard past the expiry age stops retirement at that age instead. Dropping it would
+  // let retirement jump to the retention horizon and take the data of younger pending triggers.
+  assign hold_expired = (i_hold_valid && (hold_age > EXPIRY))
+      || (i_guard_valid && (guard_age > EXPIRY));
 
   always_comb begin
     if (hold_expired) begin
       retire_target = i_timebase.tag - EXPIRY;
+    end else if (guard_first) begin
+      retire_target = i_guard_tag;
     end else if (hold_older) begin
       retire_target = i_hold_tag;
     end else begin
-      retire_target = i_timebase.tag - retention;
+      retire_target = i_timebase.tag - retention_r;
     end
   end
 
@@ -252,8 +282,11 @@ module fv_ring_manager
   // RETIRE RESPONSE
   // Outside its done pulse the index response shows decoded RAM words, unwritten ones among them.
   // The fields are loaded only with a done, and the pointer and error only from a written entry,
-  // so that the copies hold no RAM contents that reset did not define.
-  logic response_written;
+  // so that the copies hold no RAM contents that reset did not define. The crossing is compared
+  // with the retire crossing on arrival, which no other move can change before it is applied.
+  logic             response_written;
+  logic [TAG_W-1:0] request_age;
+  logic [TAG_W-1:0] crossing_age;
 
   assign response_written = retire_done && !i_retire_response.unwritten;
   assign response_nxt.valid = retire_done;
@@ -261,10 +294,14 @@ module fv_ring_manager
   assign response_nxt.unwritten = retire_done && i_retire_response.unwritten;
   assign response_nxt.pointer = response_written ? i_retire_response.pointer : '0;
   assign response_nxt.tag = retire_done ? request_r.tag : '0;
+  assign request_age = tag_age(i_timebase.tag, request_r.tag);
+  assign crossing_age = tag_age(i_timebase.tag, crossing_r.tag);
+  assign response_nxt.newer = retire_done && (!crossing_r.started || (request_age < crossing_age));
 
   // RETIRE MOVE
-  // The pointer is compared as a distance behind the write pointer. A pointer at the retire
-  // pointer still moves the crossing, which can then step back to an older r without harm.
+  // The pointer is compared as a distance behind the write pointer. The crossing moves forward
+  // only, because the engines judge a window retired from it. A response for an older crossing
+  // may still carry the retire pointer itself, when nothing was written in between.
   logic [RING_PTR_W-1:0] response_distance;
   logic                  response_usable;
   logic                  retire_move;
@@ -275,7 +312,7 @@ module fv_ring_manager
 
   assign retire_pointer_nxt = retire_move ? response_r.pointer : retire_pointer_r;
   assign crossing_nxt.started = crossing_r.started || retire_move;
-  assign crossing_nxt.tag = retire_move ? response_r.tag : crossing_r.tag;
+  assign crossing_nxt.tag = (retire_move && response_r.newer) ? response_r.tag : crossing_r.tag;
 
   // NEXT FULL FLAG
   // The next occupancy is the distance behind the write pointer of the new retire pointer, plus
@@ -358,9 +395,13 @@ module fv_ring_manager
 
   logic [RING_PTR_W-1:0] retire_step;
   logic [RING_PTR_W-1:0] write_step;
+  logic [     TAG_W-1:0] target_age;
+  logic [     TAG_W-1:0] next_crossing_age;
 
   assign retire_step = retire_pointer_nxt - retire_pointer_r;
-  assign write_step  = write_pointer_nxt - write_pointer_r;
+  assign write_step = write_pointer_nxt - write_pointer_r;
+  assign target_age = tag_age(i_timebase.tag, retire_target);
+  assign next_crossing_age = tag_age(i_timebase.tag, crossing_nxt.tag);
 
   a_occupancy_bound :
   assert property (occupancy <= RING_SIZE)
@@ -392,6 +433,16 @@ module fv_ring_manager
 
   a_target_within_expiry :
   assert property (tag_age(i_timebase.tag, retire_target) <= EXPIRY);
+
+  a_target_behind_guard :
+  assert property ((i_guard_valid && !hold_expired) |-> (target_age >= guard_age));
+
+  a_target_behind_hold :
+  assert property ((i_hold_valid && !hold_expired) |-> (target_age >= hold_age));
+
+  a_crossing_forward :
+  assert property ((crossing_r.started && (crossing_nxt.tag != crossing_r.tag))
+                   |-> (next_crossing_age < crossing_age));
 
   a_request_held :
   assert property ((o_retire_request && !i_retire_done) |=> o_retire_request);

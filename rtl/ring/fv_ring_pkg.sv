@@ -18,6 +18,7 @@ package fv_ring_pkg;
     logic                  unwritten;
     logic [RING_PTR_W-1:0] pointer;
     logic [TAG_W-1:0]      tag;        // crossing that was requested
+    logic                  newer;      // the crossing lies after the retire crossing
   } retire_response_t;
 
   typedef struct packed {

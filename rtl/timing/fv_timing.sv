@@ -19,6 +19,9 @@ module fv_timing
     output timebase_t                      o_timebase,
     output logic                           o_trigger_valid,
     output trigger_t                       o_trigger,
+    output logic                           o_accepted,
+    output logic         [      TAG_W-1:0] o_accepted_tag,
+    output logic         [  LATENCY_W-1:0] o_latency,          // sampled with the last command
     output logic                           o_ec0,
     output logic                           o_link_reset,
     output logic         [     PIXELS-1:0] o_inject,
@@ -334,17 +337,20 @@ module fv_timing
   end
 
   fv_trigger_bcid u_trigger_bcid (
-      .i_clk      (i_clk),
-      .i_rst_n    (i_rst_n),
-      .i_rst_tmr_n(i_rst_tmr_n),
-      .i_pulse    (pulse),
-      .i_stage    (candidate),
-      .o_pulse    (pulse_out),
-      .o_trigger  (o_trigger),
-      .o_mismatch (mismatch[3])
+      .i_clk         (i_clk),
+      .i_rst_n       (i_rst_n),
+      .i_rst_tmr_n   (i_rst_tmr_n),
+      .i_pulse       (pulse),
+      .i_stage       (candidate),
+      .o_pulse       (pulse_out),
+      .o_trigger     (o_trigger),
+      .o_accepted    (o_accepted),
+      .o_accepted_tag(o_accepted_tag),
+      .o_mismatch    (mismatch[3])
   );
 
   assign o_trigger_valid = pulse_out.trigger;
+  assign o_latency = sample_r.latency;
   assign o_ec0 = pulse_out.ec0;
   assign o_link_reset = pulse_out.link_reset;
 

@@ -10,6 +10,8 @@ module fv_trigger_bcid
     input  trigger_stage_t                  i_stage,
     output command_pulse_t                  o_pulse,
     output trigger_t                        o_trigger,
+    output logic                            o_accepted,      // a cycle after the decode cycle
+    output logic           [     TAG_W-1:0] o_accepted_tag,
     output logic                            o_mismatch
 );
 
@@ -115,6 +117,11 @@ module fv_trigger_bcid
   end
 
   assign o_trigger = trigger_r;
+
+  // FIRST STAGE
+  // The matcher takes the trigger from the first stage, four cycles before the trigger leaves.
+  assign o_accepted = pulse_r[0].trigger;
+  assign o_accepted_tag = stage_r[0].tag;
 
   // ASSERTIONS
 `ifndef SYNTHESIS

@@ -26,6 +26,8 @@ module tb_matcher;
   logic            [TMR_COPIES-1:0]                  release_tmr_n;
   timebase_t                                         timebase;
   config_t                                           config_bundle;
+  logic                                              accepted;
+  logic            [     TAG_W-1:0]                  accepted_tag;
   logic                                              trigger_valid;
   trigger_t                                          trigger;
   logic                                              ec0;
@@ -47,6 +49,8 @@ module tb_matcher;
   logic            [         Q-1:0]                  ring_low;
   logic            [         Q-1:0]                  hold_valid;
   logic            [         Q-1:0][      TAG_W-1:0] hold_tag;
+  logic                                              guard_valid;
+  logic            [     TAG_W-1:0]                  guard_tag;
   logic            [         Q-1:0]                  event_valid;
   event_word_t     [         Q-1:0]                  event_word;
   logic            [         Q-1:0]                  event_pop;
@@ -62,6 +66,8 @@ module tb_matcher;
       .i_release_tmr_n  (release_tmr_n),
       .i_timebase       (timebase),
       .i_config         (config_bundle),
+      .i_accepted       (accepted),
+      .i_accepted_tag   (accepted_tag),
       .i_trigger_valid  (trigger_valid),
       .i_trigger        (trigger),
       .i_ec0            (ec0),
@@ -83,6 +89,8 @@ module tb_matcher;
       .i_ring_low       (ring_low),
       .o_hold_valid     (hold_valid),
       .o_hold_tag       (hold_tag),
+      .o_guard_valid    (guard_valid),
+      .o_guard_tag      (guard_tag),
       .o_event_valid    (event_valid),
       .o_event_word     (event_word),
       .i_event_pop      (event_pop),
@@ -194,8 +202,6 @@ module tb_matcher;
   int last_trigger_crossing;
   trigger_record sent_trigger;
   bit sent_ec0;
-  logic accepted;
-  logic [TAG_W-1:0] accepted_tag;
   trigger_record accept_queue[$];  // accepted, not yet written to the FIFO
   int accept_due[$];
 
@@ -1000,16 +1006,17 @@ module tb_matcher;
   endtask
 
   // RETIREMENT
-  // Every other crossing the retire pointer moves to the index entry of the older of the
-  // retention horizon and the engine hold, as the ring-buffer manager does. A hold older than
-  // the expiry age counts as that age. The retention takes LATENCY as sampled in the last strobe
-  // cycle, a cycle late. The retire crossing only moves forward, and until its first move it
-  // reads D + 1 crossings ahead of the tag.
+  // Every other crossing the retire pointer moves to the index entry of the oldest of the
+  // retention horizon, the engine hold and the matcher's guard, as the ring-buffer manager does.
+  // A hold or guard older than the expiry age counts as that age. The retention takes LATENCY as
+  // sampled in the last strobe cycle, a cycle late. The retire crossing only moves forward, and
+  // until its first move it reads D + 1 crossings ahead of the tag.
   task automatic retire();
     int c;
     int retention;
     int target;
     int hold_age;
+    int guard_age;
     int shown;  // retire crossing shown to the matcher
     logic [Q-1:0][RING_PTR_W-1:0] pointer_next;
     logic [Q-1:0][TAG_W-1:0] crossing_next;
@@ -1023,6 +1030,10 @@ module tb_matcher;
         hold_age = (age_of(hold_tag[q]) > EXPIRY_AGE) ? EXPIRY_AGE : age_of(hold_tag[q]);
         if (hold_valid[q] && (c - hold_age < target)) begin
           target = c - hold_age;
+        end
+        guard_age = (age_of(guard_tag) > EXPIRY_AGE) ? EXPIRY_AGE : age_of(guard_tag);
+        if (guard_valid && (c - guard_age < target)) begin
+          target = c - guard_age;
         end
         if ((target >= 0) && (index_crossing[q][target%TAGS] == target)) begin
           int moved;
@@ -2524,6 +2535,43 @@ module tb_matcher;
     end_test();
   endtask
 
+  // A trigger whose T is older than that of the trigger ahead of it, as after a LATENCY increase,
+  // waits while quadrant 0 reads the one ahead from a stalled ring. Quadrant 0's hold then lies
+  // after the waiting trigger's first crossings, and retirement must still keep them until its
+  // search.
+  task automatic test_older_trigger_behind_busy_engine();
+    trigger_record ahead;
+    trigger_record behind;
+    int first_write;
+    begin_test("older trigger behind a busy engine");
+    set_window(7, 7);
+    wait_crossing(60);
+    ready_stall[0] = 1'b1;
+    send_trigger(20);
+    ahead = last_trigger();
+    set_window(1, 1);
+    wait_crossing(now_crossing() + 6);
+    send_at_tag = 1'b1;
+    send_tag = ahead.tag - 10;
+    send_trigger(0);
+    send_at_tag = 1'b0;
+    behind = last_trigger();
+    first_write = behind.tag - behind.window_before + D;
+    if (behind.tag >= ahead.tag) begin
+      fail($sformatf("T %0d is not older than the %0d ahead", behind.tag, ahead.tag));
+    end
+    wait_crossing(now_crossing() + 60);
+    if ((engine_pointer[0] != POINTER_W'(ahead.slot)) || (age_of(
+            hold_tag[0]
+        ) >= age_of(
+            TAG_W'(first_write)
+        ))) begin
+      fail("quadrant 0 is not held on the trigger ahead with a hold after the window behind");
+    end
+    ready_stall[0] = 1'b0;
+    end_test();
+  endtask
+
   // Poisson triggers and hits with random backpressure, checked event by event.
   task automatic test_random(input int seed, input int crossings, input int trigger_chance,
                              input bit self_trigger);
@@ -2660,6 +2708,8 @@ module tb_matcher;
     if ((only < 0) || (only == 29)) test_latency_drop_after_accept();
     test_count = 30;
     if ((only < 0) || (only == 30)) test_windows_at_reset();
+    test_count = 31;
+    if ((only < 0) || (only == 31)) test_older_trigger_behind_busy_engine();
     test_count = 19;
     if ((only < 0) || (only == 19)) test_random(101, 4000, 25, 1'b0);
     test_count = 20;

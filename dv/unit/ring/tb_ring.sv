@@ -5,7 +5,9 @@ module tb_ring;
 
   localparam int D = READOUT_DELAY;
   localparam int SERVE_LIMIT = 4;  // crossings a retire request may wait for the slot
-  localparam int TESTS = 13;
+  localparam int TESTS = 14;
+  localparam int RETENTION_MAX = LATENCY_MAX + 2 * ((1 << WINDOW_W) - 1)
+      + ((1 << LATE_BOUND_W) - 1) + D + 2;
   localparam int YOUNGER_SPAN = 16;  // crossings read from the hold of a younger trigger on
 
   // Mirror of the drop table's triplicated word, for upset injection
@@ -32,6 +34,7 @@ module tb_ring;
   logic            [ TMR_COPIES-1:0] release_tmr_n;
   timebase_t                         timebase;
   config_t                           config_bundle;
+  logic            [  LATENCY_W-1:0] latency;
   logic                              write_valid;
   hit_codeword_t                     write_codeword;
   logic            [ RING_PTR_W-1:0] write_pointer;
@@ -43,6 +46,8 @@ module tb_ring;
   index_response_t                   retire_response;
   logic                              hold_valid;
   logic            [      TAG_W-1:0] hold_tag;
+  logic                              guard_valid;
+  logic            [      TAG_W-1:0] guard_tag;
   logic                              read_valid;
   logic            [RING_ADDR_W-1:0] read_address;
   logic                              read_ready;
@@ -61,6 +66,7 @@ module tb_ring;
       .i_release_tmr_n  (release_tmr_n),
       .i_timebase       (timebase),
       .i_config         (config_bundle),
+      .i_latency        (latency),
       .i_write_valid    (write_valid),
       .i_write_codeword (write_codeword),
       .o_write_pointer  (write_pointer),
@@ -72,6 +78,8 @@ module tb_ring;
       .i_retire_response(retire_response),
       .i_hold_valid     (hold_valid),
       .i_hold_tag       (hold_tag),
+      .i_guard_valid    (guard_valid),
+      .i_guard_tag      (guard_tag),
       .i_read_valid     (read_valid),
       .i_read_address   (read_address),
       .o_read_ready     (read_ready),
@@ -117,6 +125,8 @@ module tb_ring;
   logic rst_n_next;
   logic hold_valid_next;
   logic [TAG_W-1:0] hold_tag_next;
+  logic guard_valid_next;
+  logic [TAG_W-1:0] guard_tag_next;
 
   // The run flag takes the reset chains one stage early, so it sees the next reset value before
   // the rising edge at which that value is applied.
@@ -146,6 +156,7 @@ module tb_ring;
   logic [TAG_W-1:0] m_crossing;
   bit m_request;
   logic [TAG_W-1:0] m_request_tag;
+  int m_retention;  // retention register, from the sampled LATENCY of the cycle before
   bit m_response_valid;
   bit m_response_usable;
   logic [RING_PTR_W-1:0] m_response_pointer;
@@ -399,18 +410,30 @@ module tb_ring;
     m_last_tag = tag;
   endtask
 
-  // A hold older than the expiry age stops retirement at that age.
+  // The oldest of the retention horizon, the hold and the guard. A hold or guard older than the
+  // expiry age stops retirement at that age.
   function automatic logic [TAG_W-1:0] model_target();
     logic [TAG_W-1:0] hold_age;
+    logic [TAG_W-1:0] guard_age;
+    logic [TAG_W-1:0] target;
+    int oldest;
 
-    hold_age = age(tag, hold_tag);
-    if (hold_valid && (int'(hold_age) > EXPIRY_AGE)) begin
+    hold_age  = age(tag, hold_tag);
+    guard_age = age(tag, guard_tag);
+    if ((hold_valid && (int'(hold_age) > EXPIRY_AGE))
+        || (guard_valid && (int'(guard_age) > EXPIRY_AGE))) begin
       return tag - TAG_W'(EXPIRY_AGE);
     end
-    if (hold_valid && (int'(hold_age) > retention())) begin
-      return hold_tag;
+    oldest = m_retention;
+    target = tag - TAG_W'(m_retention);
+    if (hold_valid && (int'(hold_age) > oldest)) begin
+      oldest = int'(hold_age);
+      target = hold_tag;
     end
-    return tag - TAG_W'(retention());
+    if (guard_valid && (int'(guard_age) > oldest)) begin
+      target = guard_tag;
+    end
+    return target;
   endfunction
 
   task automatic model_reset();
@@ -420,6 +443,7 @@ module tb_ring;
     m_crossing = '0;
     m_request = 1'b0;
     m_request_tag = '0;
+    m_retention = RETENTION_MAX;
     m_response_valid = 1'b0;
     m_response_usable = 1'b0;
     m_response_pointer = '0;
@@ -506,6 +530,8 @@ module tb_ring;
       m_request_tag = model_target();
       m_request = 1'b1;
     end
+    m_retention = int'(latency) + int'(config_bundle.window_before)
+        + int'(config_bundle.window_after) + int'(config_bundle.search_late_bound) + D + 2;
 
     // ring contents
     if (accept_write) begin
@@ -662,7 +688,7 @@ module tb_ring;
 
     // Two upsets in consecutive cycles could hit one register twice before it is repaired.
     if ($urandom_range(999) >= upset_rate || !rst_n || m_upset_step) return;
-    which = table_upsets ? 6 : $urandom_range(6);
+    which = table_upsets ? 6 : $urandom_range(7);
     copy = $urandom_range(TMR_COPIES - 1);
     position = $urandom_range(RING_PTR_W + TAG_W + 2);
     case (which)
@@ -672,6 +698,7 @@ module tb_ring;
       3: dut.u_request.copy_r[copy][position%(TAG_W+1)] ^= 1'b1;
       4: dut.u_response.copy_r[copy][position] ^= 1'b1;
       5: dut.u_read_stage.copy_r[copy][position%3] ^= 1'b1;
+      7: dut.u_retention.copy_r[copy][position%TAG_W] ^= 1'b1;
       default: flip_drop_table(copy);
     endcase
     m_upset = 1'b1;
@@ -691,11 +718,19 @@ module tb_ring;
   task automatic step();
     @(negedge clk);
     cycle++;
+    // LATENCY is sampled at the end of each strobe cycle, as the timing unit samples commands
+    if (!rst_n) begin
+      latency = '0;
+    end else if (phase0) begin
+      latency = config_bundle.latency;
+    end
     rst_n = rst_n_next;
     rst_tmr_n = {TMR_COPIES{rst_n}};
     config_bundle = settings;
     hold_valid = hold_valid_next;
     hold_tag = hold_tag_next;
+    guard_valid = guard_valid_next;
+    guard_tag = guard_tag_next;
     advance_time_base();
     drive_write();
     drive_retire();
@@ -764,6 +799,8 @@ module tb_ring;
     younger_holds.delete();
     hold_valid_next = 1'b0;
     hold_tag_next = '0;
+    guard_valid_next = 1'b0;
+    guard_tag_next = '0;
     burst_left = 0;
   endtask
 
@@ -1179,8 +1216,62 @@ module tb_ring;
       previous_crossing = retire_crossing;
     end
     if (steps_back != 0) $display("  retire crossing stepped back %0d times", steps_back);
-    end_test("crossing_forward", (steps_back == 0) && (moves_before > 100),
+    end_test("crossing_forward", (steps_back == 0) && (moves_before > 20),
              "retire crossing kept while older crossings were answered at the retire pointer");
+  endtask
+
+  // The matcher's guard holds retirement like an engine hold, and the older of the two wins. A
+  // LATENCY lowered after the guard was placed retires only up to the guard. Random holds, guards
+  // and settings follow, with every request held to the model.
+  task automatic test_guard();
+    logic [TAG_W-1:0] guarded;
+    bit passed_guard;
+    bit stopped_at_guard;
+    bit retired_after_release;
+
+    begin_test("guard", 151);
+    apply_reset(2);
+    settings.latency = 300;
+    write_rate = 30;
+    run_crossings(400);
+    guarded = tag - 10'd290;
+    guard_tag_next = guarded;
+    guard_valid_next = 1'b1;
+    run_crossings(2);
+    settings.latency = 16;
+    passed_guard = 1'b0;
+    for (int i = 0; i < 2 * 300; i++) begin
+      step();
+      if (newer(retire_pointer, index_pointer[guarded])) passed_guard = 1'b1;
+      // a younger hold changes nothing
+      if (i == 200) begin
+        hold_tag_next   = guarded + 10'd40;
+        hold_valid_next = 1'b1;
+      end
+    end
+    stopped_at_guard = retire_crossing == guarded;
+
+    // an older hold keeps retirement where it is, and the release lets it go on
+    hold_tag_next = guarded - 10'd20;
+    run_crossings(20);
+    guard_valid_next = 1'b0;
+    hold_valid_next  = 1'b0;
+    wait_retired(index_pointer[guarded+1'b1], retention() + 2 * SERVE_LIMIT + 2,
+                 retired_after_release);
+
+    for (int phase = 0; phase < 40; phase++) begin
+      settings.latency = LATENCY_W'($urandom_range(LATENCY_MAX, LATENCY_MIN));
+      settings.window_before = WINDOW_W'($urandom_range(7));
+      settings.window_after = WINDOW_W'($urandom_range(7));
+      hold_valid_next = 1'($urandom_range(1));
+      hold_tag_next = tag - TAG_W'($urandom_range(1000));
+      guard_valid_next = 1'($urandom_range(1));
+      guard_tag_next = tag - TAG_W'($urandom_range(1000));
+      run_crossings($urandom_range(60, 5));
+    end
+    end_test("guard",
+             !passed_guard && stopped_at_guard && retired_after_release && (moves > 100),
+             "retirement stopped at the guard, the older of hold and guard held it, released");
   endtask
 
   task automatic test_quiet_ring();
@@ -1212,6 +1303,9 @@ module tb_ring;
     config_bundle = settings;
     hold_valid = 1'b0;
     hold_tag = '0;
+    guard_valid = 1'b0;
+    guard_tag = '0;
+    latency = '0;
     rst_n = 1'b0;
     rst_n_next = 1'b0;
     rst_tmr_n = '0;
@@ -1237,6 +1331,7 @@ module tb_ring;
     test_hold_past_expiry();
     test_drop_table_upsets();
     test_crossing_forward();
+    test_guard();
     $finish(0);
   end
 

@@ -66,6 +66,9 @@ module tb_timing;
   timebase_t                      timebase;
   logic                           trigger_valid;
   trigger_t                       trigger;
+  logic                           accepted;
+  logic         [      TAG_W-1:0] accepted_tag;
+  logic         [  LATENCY_W-1:0] sampled_latency;
   logic                           ec0;
   logic                           link_reset;
   logic         [     PIXELS-1:0] inject;
@@ -85,6 +88,9 @@ module tb_timing;
       .o_timebase       (timebase),
       .o_trigger_valid  (trigger_valid),
       .o_trigger        (trigger),
+      .o_accepted       (accepted),
+      .o_accepted_tag   (accepted_tag),
+      .o_latency        (sampled_latency),
       .o_ec0            (ec0),
       .o_link_reset     (link_reset),
       .o_inject         (inject),
@@ -131,6 +137,7 @@ module tb_timing;
   bit upset_now = 0;
 
   expected_trigger_t expected_trigger[longint];
+  int expected_accept[longint];  // T of the acceptance pulse, a cycle after the decode cycle
   bit expected_ec0[longint];
   bit expected_link_reset[longint];
 
@@ -181,6 +188,7 @@ module tb_timing;
     foreach (model_steps[k]) model_steps[k] = 0;
     // the pipeline is emptied
     foreach (expected_trigger[c]) if (c > cycle) expected_trigger.delete(c);
+    foreach (expected_accept[c]) if (c > cycle) expected_accept.delete(c);
     foreach (expected_ec0[c]) if (c > cycle) expected_ec0.delete(c);
     foreach (expected_link_reset[c]) if (c > cycle) expected_link_reset.delete(c);
   endtask
@@ -285,6 +293,7 @@ module tb_timing;
       t.l1id = model_l1id;
       t.bcid = modulo(bcid_now - age, int'(cfg.orbit_length));
       expected_trigger[cycle+longint'(TRIGGER_DELAY)] = t;
+      expected_accept[cycle+1] = t.tag;
       seen_triggers[t.trigger_type]++;
       model_l1id = (model_l1id + 1) % 4096;
     end
@@ -386,6 +395,17 @@ module tb_timing;
         );
       end
     end
+    if (accepted !== expected_accept.exists(cycle)) begin
+      ok  = 0;
+      why = $sformatf("%s accepted %b", why, accepted);
+    end else if (accepted && (int'(accepted_tag) != expected_accept[cycle])) begin
+      ok  = 0;
+      why = $sformatf("%s accepted T %0d expected %0d", why, accepted_tag, expected_accept[cycle]);
+    end
+    if (int'(sampled_latency) != model_latency) begin
+      ok  = 0;
+      why = $sformatf("%s sampled LATENCY %0d expected %0d", why, sampled_latency, model_latency);
+    end
     if (ec0 !== expected_ec0.exists(cycle)) begin
       ok  = 0;
       why = $sformatf("%s ec0 %b", why, ec0);
@@ -413,6 +433,7 @@ module tb_timing;
       if (cycle_failures < 30) $display("FAIL cycle %0d:%s", cycle, why);
     end
     expected_trigger.delete(cycle);
+    expected_accept.delete(cycle);
     expected_ec0.delete(cycle);
     expected_link_reset.delete(cycle);
   endfunction
