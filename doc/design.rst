@@ -42,7 +42,8 @@ Time base and phases
 ``fv_timing`` predicts the strobe with a one-bit phase register and realigns it to the strobe at
 once. The crossing tag advances in the phase-0 cycle, so the units see the new crossing's tag in
 the same cycle as ``timebase.phase0``. The 11-bit ``crossings`` field counts crossings since reset
-and saturates at 1,024, which tells the index which entries have been written since reset. The
+and saturates at 1,024, which tells the index which entries have been written since reset and the
+engines which windows reach back before it. The first crossing after reset counts as 1. The
 work of a crossing is split over its two cycles as follows.
 
 =================================================  =================================================
@@ -96,7 +97,10 @@ strobe      ``fv_timing``        ``sample_r`` (command word, source, latency, ca
 ==========  ===================  ===============================================================
 
 A command sampled in crossing ``c`` thus reaches the matcher in the phase-0 cycle of crossing
-``c + 3``. With an empty FIFO the builder sees it in its head register three cycles later.
+``c + 3``. With an empty FIFO the builder sees it in its head register three cycles later. The
+matcher also takes the trigger and its ``T`` from reduction stage 0 (``o_accepted``), four cycles
+ahead of the FIFO write, and the rings take the ``LATENCY`` of the last command sample
+(``o_latency``).
 ``o_inject`` is a register loaded on entry to phase 0 with ``INJECT_ENABLE`` for the one crossing
 after a CAL.
 
@@ -199,18 +203,23 @@ the next cycle. Only the bank select lies between the macro outputs and ``read_d
 are valid two cycles after acceptance (``a_read_returns``).
 
 **Retirement.** One retire request is always outstanding, and its tag is recomputed whenever a
-response returns. The tag is the engine's hold if the hold is older than ``tag - R``, and
-``tag - R`` otherwise. A hold older than 960 crossings gives ``tag - 960`` instead. Retirement then
+response returns. The tag is the oldest of ``tag - R``, the engine's hold and the matcher's guard.
+A hold or guard older than 960 crossings gives ``tag - 960`` instead. Retirement then
 stops at the expiry age, and the data of the younger triggers waiting behind the old one is kept.
 The retention ``R = LATENCY + before + after + L_search + D + 2`` is formed from the current
-settings. The
+window and late bound settings and the ``LATENCY`` of the last command sample, and registered
+(``retention_r``, reset to the largest retention). A lowered ``LATENCY`` therefore reaches the
+target one cycle after the hold of a trigger whose command was sampled before the write (see
+Holds from acceptance below). The
 response is registered (``response_r``) and applied in the next cycle. Its fields are loaded only
 with a done pulse, and the pointer and error bit only from a written entry, so the copies never
 hold what reset did not define (the index returns old RAM contents for an unwritten entry). The retire pointer moves to
 the returned pointer only if the entry is correct and written and its distance behind the write
 pointer is at most the occupancy, so it moves neither backward nor past the write pointer.
-``o_retire_crossing`` holds the crossing of the last move. Until the first move it reads
-``tag + D + 1``, so that no loss range can leave before retirement has started.
+``o_retire_crossing`` holds the newest crossing moved to. It only moves forward, because the
+engines judge a window retired from it, and a response for an older crossing that returns the
+retire pointer itself leaves it in place. Until the first move it reads ``tag + D + 1``, so that
+no loss range can leave and no window counts as retired before retirement has started.
 
 **Range tables.** The ring's drop ranges and the matcher's late-loss ranges use one module,
 ``fv_range_table``. It holds four ranges of first and last tag in a triplicated register, because
@@ -272,7 +281,8 @@ State                    Action
 ``ENGINE_WAIT``          waits until ``age(T)`` exceeds ``after + D + L + 1``, or
                          equals it in phase 1
 ``ENGINE_LOOKUP_START``  index lookup of crossing ``T - before + D``
-``ENGINE_LOOKUP_END``    index lookup of crossing ``T + after + D + L + 1``
+``ENGINE_LOOKUP_END``    index lookup of crossing ``T + after + D + L + 1``, window
+                         judged against the retire crossing and the reset
 ``ENGINE_COMPARE``       start, end and retire pointer compared as distances
                          behind the write pointer
 ``ENGINE_READ``          one read per cycle over ``[start, end)`` while a credit is free
@@ -283,17 +293,45 @@ State                    Action
 
 ``L`` here is the search late bound captured in the entry. The hold assumes the widest window
 before ``T`` (7 crossings), so a later trigger with a wider window is still covered. The hold
-stays valid until the engine takes the next trigger or finds the FIFO empty, also while a marker
-waits for a credit. Once it is older than 960 crossings it follows ``tag - 960``, so that a long
-wait cannot wrap it round to a young tag.
+stays valid until the engine takes the next trigger or finds the FIFO empty with no trigger on its
+way, also while a marker waits for a credit. Once it is older than 960 crossings it follows
+``tag - 960``, so that a long wait cannot wrap it round to a young tag.
+
+**Holds from acceptance.** Every pending trigger is held from the cycle after the timing unit's
+acceptance pulse, four cycles ahead of its FIFO write. That hold reaches the ring one cycle before
+a ``LATENCY`` written after the trigger's command sample can reach a retire target. An engine
+without a hold takes the trigger's hold from the pulse. A held trigger covers every later one
+whose ``T`` is no older, because the engines take the entries in order. A trigger whose ``T`` is
+older than that of an earlier one, after a ``LATENCY`` or ``TRIGGER_SOURCE`` change or between
+calibration triggers of different latencies, may find every engine holding a younger crossing.
+It enters the matcher's guard instead, which keeps two generations of such triggers:
+
+* The open generation takes each one, and closes whenever no closed generation waits.
+* The closed generation's boundary is the FIFO write pointer once its last entry has been
+  written, three cycles after the close.
+* The closed generation leaves once every engine pointer has reached its boundary.
+
+The guard given to the rings is the oldest hold of both generations, and follows ``tag - 960``
+past that age as a hold does. It holds retirement in all four quadrants. The guard takes 45
+triplicated bits (135 registers): the oldest hold and its valid bit for each generation (22), the
+closed flag, the boundary and its settling count (9), the newest ``T`` accepted with its valid bit
+(11), and the count of cycles to the FIFO write, which keeps an idle engine's hold (3).
 
 An index entry that was not written since reset belongs to a window reaching back before the
-reset. Its lookup expires the trigger, and its error flag is ignored because the RAM holds no valid
-code there. The compare order is entry error, expiry, a failed lookup (an unwritten entry, or an
-uncorrectable one with the index error, and no reads), a reversed range (index error), end at or
-behind the retire pointer (expired, no reads), then start behind it (clamped, expired). An empty
-range ends with a clean marker. The reasons for these rules and for the index write rule are given
-in the notes Protocol models and Design review. A search whose entry expires or turns
+reset, and its error flag is ignored because the RAM holds no valid code there. At the end lookup
+the engine also compares the window's first write crossing ``T - before + D`` with the ring's
+retire crossing, and its first crossing ``T - before`` with the crossings since reset. A window
+that retirement has passed, or that starts at crossing 0 or earlier, is expired whether its range
+is empty or not, because hits lost to it left only loss ranges, and these leave with retirement.
+While the strobe is regular, a retire target is applied at most eight cycles after it is formed,
+and the end lookup comes at least 15 cycles after the hold from acceptance has reached the ring,
+so every target formed without that hold has been applied by then. The compare order is entry
+error, expiry, a failed lookup (an unwritten entry, or an uncorrectable one with the index error,
+and no reads), a reversed range (index error), end at or behind the retire pointer (expired, no
+reads), then start behind it (clamped, expired). A window judged expired at the end lookup keeps
+the flag, and the hits still in the ring are read. An empty range is otherwise clean. The reasons
+for these rules and for the index write rule are given in the notes Protocol models and Design
+review. A search whose entry expires or turns
 uncorrectable is stopped once its reads in flight have returned.
 
 ``fv_hit_filter`` registers each returned word, checks it by SECDED, filters its tag against
@@ -399,12 +437,14 @@ The clock period is 12.5 ns. We keep the logic between registers short in each u
   (``fv_ring_manager`` allows for a slow-corner access of 6.5 ns). The range tables register
   their leaving limit and their compare results, so the vote, the age compare and leave and clip
   take three cycles. ``o_read_ready`` is formed from registers and the collector's write register.
+  The retention is registered, so no adder of the settings lies before the retire target.
 * Matcher. Trigger FIFO words are decoded into registers (``entry_r``, ``head_r``) before the
   engines and the framer use them, which keeps the six-port array multiplexer and the decoder off
   their state logic. The head word is registered before its decoder. ``fv_hit_filter`` checks,
   filters and re-encodes in the cycle after ``data_r``. The engine computes its next search state
   for a taken and a refused read in advance, and the ring's ``o_read_ready`` only selects between
-  them.
+  them. The window's compare with the retire crossing and the reset goes straight into the
+  engine's result register at the end lookup.
 * Builder. The reader decodes the FIFO head register and encodes the hit again before
   ``hit_r``. The framer decodes ``hit_r`` in front of the link word and CRC registers. The take
   of a dropped hit waits for the next slot, which keeps that decoder off the pop path of the
@@ -472,18 +512,18 @@ timing                   12         phase, counters (tag, crossings, BCID), comm
 column readout           16         token and bus valid bit of each column
 collector, per quadrant  6          four column FIFO pointer pairs, merge pointer and pipeline
                                     valid bits, index read stages
-ring, per quadrant       7          write pointer, retire pointer, retire crossing, retire request,
-                                    retire response, read stages, drop table
-matcher                  26         FIFO pointers, overflow record, four late-loss tables, and per
-                                    engine its state and pointer, hold, search pointers, credits
-                                    and result
+ring, per quadrant       8          write pointer, retire pointer, retire crossing, retire request,
+                                    retire response, read stages, retention, drop table
+matcher                  29         FIFO pointers, overflow record, four late-loss tables, cycles
+                                    to the FIFO write, newest ``T``, guard, and per engine its
+                                    state and pointer, hold, search pointers, credits and result
 builder                  7          four event FIFO pointer pairs, event pop return, reader
                                     control, framer control
 configuration            37         settings, search late bound, 16 mask and 16 injection columns,
                                     I2C target, two line filters
 =======================  =========  ===============================================================
 
-With four quadrants this makes 150 instances. The SECDED codes are extended Hamming codes from
+With four quadrants this makes 157 instances. The SECDED codes are extended Hamming codes from
 ``fv_secded_enc`` and ``fv_secded_dec``, with the width given by ``secded_code_w`` in ``fv_pkg``.
 
 =============  ======  =========================  ======================  ======================
@@ -539,8 +579,14 @@ Signal              From, to            Timing
 ``lookup_request``  engine, collector   as for ``retire_request``
 ``read_valid``      engine, ring        refused on a bank clash with a write, data
                                         two cycles after acceptance
-``hold_tag``        engine, ring        ``T - 7 + D`` until the engine moves on,
+``hold_tag``        engine, ring        ``T - 7 + D`` from the acceptance pulse or
+                                        the fetch until the engine moves on,
                                         follows ``tag - 960`` past that age
+``guard_tag``       matcher, rings      oldest hold of the triggers older than an
+                                        earlier one, until every engine has passed
+                                        them, follows ``tag - 960`` past that age
+``accepted``        timing, matcher     with ``T``, one cycle after the decode cycle
+``latency``         timing, rings       ``LATENCY`` of the last command sample
 ``trigger``         timing, matcher     with ``ec0`` and ``link_reset``, five cycles
                     and builder         after the decode cycle, at most one trigger
                                         per crossing
