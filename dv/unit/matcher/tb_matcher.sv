@@ -2572,6 +2572,87 @@ module tb_matcher;
     end_test();
   endtask
 
+  // The same pair behind a filler trigger, with quadrant 0's event FIFO stalled until every
+  // trigger has expired, so that quadrant 0 runs out of credits in the trigger ahead. A third
+  // trigger, older again, waits in the open generation while the older one's generation is
+  // closed. The guard follows the expiry age meanwhile, and leaves once quadrant 0 has passed
+  // both.
+  task automatic test_guard_past_expiry();
+    trigger_record group[$];
+    trigger_record ahead;
+    trigger_record behind;
+    trigger_record last;
+    int guard_peak;
+    bit guard_dropped;
+    begin_test("guard of an older trigger past the expiry age");
+    set_window(7, 7);
+    hit_chance[0] = 500;
+    wait_crossing(60);
+    sink_stall[0] = 1'b1;
+    send_trigger(20);
+    group.push_back(last_trigger());
+    wait_crossing(now_crossing() + 16);
+    send_trigger(20);
+    ahead = last_trigger();
+    set_window(1, 1);
+    wait_crossing(now_crossing() + 6);
+    send_at_tag = 1'b1;
+    send_tag = ahead.tag - 10;
+    send_trigger(0);
+    send_at_tag = 1'b0;
+    behind = last_trigger();
+    wait_crossing(now_crossing() + 2);
+    send_at_tag = 1'b1;
+    send_tag = ahead.tag - 12;
+    send_trigger(0);
+    send_at_tag = 1'b0;
+    last = last_trigger();
+    group.push_back(ahead);
+    group.push_back(behind);
+    group.push_back(last);
+    // the guard holds every ring, so the hit rate is lowered for the wait
+    for (int q = 0; q < Q; q++) begin
+      hit_chance[q] = 100;
+    end
+    ahead.mode[0]  = HITS_PREFIX;
+    behind.mode[0] = HITS_NONE;
+    last.mode[0]   = HITS_NONE;
+    foreach (group[k]) begin
+      group[k].head_expired = 1;
+      if (group[k] != group[0]) begin
+        group[k].status_mask[0] = 6'b000100;
+        group[k].status[0][2]   = 1'b1;
+      end
+    end
+    expect_count[COUNT_EXPIRED_TRIGGERS] = group.size();
+
+    guard_peak = 0;
+    guard_dropped = 1'b0;
+    while (now_crossing() < last.tag + EXPIRY_AGE + 20) begin
+      @(negedge clk);
+      if (!guard_valid) begin
+        guard_dropped = 1'b1;
+      end else if (age_of(guard_tag) > guard_peak) begin
+        guard_peak = age_of(guard_tag);
+      end
+    end
+    if (guard_dropped) begin
+      fail("the guard left while quadrant 0 was still short of the older triggers");
+    end
+    // the guard steps to 961 with the crossing and is pulled back to 960 in the next cycle
+    if ((guard_peak < EXPIRY_AGE) || (guard_peak > EXPIRY_AGE + 1)) begin
+      fail($sformatf("the guard reached age %0d", guard_peak));
+    end
+    sink_stall[0] = 1'b0;
+    wait_idle(4000);
+    if (guard_valid) begin
+      fail("the guard stayed after quadrant 0 passed the older triggers");
+    end
+    count_checked[COUNT_HIT_CORRECTED] = 1'b0;
+    count_checked[COUNT_HIT_UNCORRECTABLE] = 1'b0;
+    end_test();
+  endtask
+
   // Poisson triggers and hits with random backpressure, checked event by event.
   task automatic test_random(input int seed, input int crossings, input int trigger_chance,
                              input bit self_trigger);
@@ -2710,6 +2791,8 @@ module tb_matcher;
     if ((only < 0) || (only == 30)) test_windows_at_reset();
     test_count = 31;
     if ((only < 0) || (only == 31)) test_older_trigger_behind_busy_engine();
+    test_count = 32;
+    if ((only < 0) || (only == 32)) test_guard_past_expiry();
     test_count = 19;
     if ((only < 0) || (only == 19)) test_random(101, 4000, 25, 1'b0);
     test_count = 20;
