@@ -32,6 +32,12 @@ package fv_matcher_pkg;
   // ACCEPTANCE GUARD
   localparam logic [1:0] GUARD_SETTLE = 2'd3;  // cycles from a close until its boundary is final
 
+  // Newest T accepted
+  typedef struct packed {
+    logic             valid;
+    logic [TAG_W-1:0] tag;
+  } newest_t;
+
   // Oldest hold of the accepted triggers that an engine may not have reached yet
   typedef struct packed {
     logic                     open_valid;

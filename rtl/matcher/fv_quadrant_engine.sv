@@ -436,8 +436,8 @@ module fv_quadrant_engine
       end
 
       // The window is judged against retirement and reset here. Retire targets formed before the
-      // trigger's guard reached the ring have been applied by then, and the guard and the hold
-      // keep retirement behind the window afterwards.
+      // trigger's hold or guard reached the ring have been applied by then, and that hold or guard
+      // keeps retirement behind the window afterwards.
       ENGINE_LOOKUP_END: begin
         if (i_lookup_done) begin
           search_nxt.last = i_lookup_response.pointer;

@@ -50,6 +50,9 @@ module fv_trigger_matcher
     output count_steps_t                                      o_count_steps
 );
 
+  localparam logic [TAG_W-1:0] EXPIRY = TAG_W'(EXPIRY_AGE);
+  localparam logic [2:0] ACCEPT_WAIT = 3'd4;  // cycles from the acceptance pulse to the FIFO write
+
   // OUT OF RESET
   logic run;
 
@@ -126,24 +129,10 @@ module fv_trigger_matcher
   );
 
   // ACCEPTANCE GUARD
-  // The timing unit's acceptance pulse comes four cycles before the FIFO write. An engine without
-  // a hold takes the trigger's hold from the pulse, and a held trigger covers every later one whose
-  // T is no older, because the engines walk the FIFO in order. A trigger whose T is older than
-  // that of an earlier one, after a LATENCY or source change, may find every engine holding a
-  // younger crossing. Such triggers enter the guard, which holds retirement until every engine
-  // has passed their entries. They form two generations. The open one takes each such trigger
-  // and closes whenever no closed one waits. The FIFO write pointer is taken as the closed
-  // generation's boundary until its last entry has been written, and the closed generation
-  // leaves once every engine pointer has reached that boundary. The guard is the oldest hold of
-  // both generations.
-  localparam logic [TAG_W-1:0] EXPIRY = TAG_W'(EXPIRY_AGE);
-  localparam logic [2:0] ACCEPT_WAIT = 3'd4;  // cycles from the pulse to the FIFO write
-
-  typedef struct packed {
-    logic             valid;
-    logic [TAG_W-1:0] tag;
-  } newest_t;
-
+  // The engines hold triggers in FIFO order, so a held trigger covers every later one whose T is
+  // no older. A trigger older than the newest T accepted before it, as after a LATENCY or source
+  // change, is held here instead until every engine has passed its entry. Such triggers form two
+  // generations, so that a closed one can leave while the open one takes new triggers.
   logic    [              2:0] accept_wait_r;
   logic    [              2:0] accept_wait_nxt;
   newest_t                     newest_r;
@@ -201,7 +190,7 @@ module fv_trigger_matcher
   assign accepting = accept || (accept_wait_r != '0);
   assign accept_wait_nxt = accept ? ACCEPT_WAIT : accept_wait_r - 3'(accept_wait_r != '0);
 
-  // newest T accepted, which a later trigger must not be older than
+  // newest T accepted
   assign trigger_age = tag_age(i_timebase.tag, i_accepted_tag);
   assign newest_age = tag_age(i_timebase.tag, newest_r.tag);
   assign inverted = accept && newest_r.valid && (trigger_age > newest_age);
