@@ -131,9 +131,10 @@ test or scenario inside it; the top-level tests are those of ``dv/tb``.
      - A quadrant with no hits: start, end and retire pointer are equal and the frame is flagged
        expired although nothing was lost. At low occupancy about half of all frames are affected.
      - false flag
-     - An empty range is expired only when its start is older than the retire pointer.
-     - matcher testbench "empty windows are not expired" and "empty window behind the retire
-       pointer", ring-pipeline model
+     - An empty range is expired only when the retire crossing has passed the window's first
+       write crossing ``T - before + D``, or the window reaches back before the reset.
+     - matcher testbench "empty windows are not expired", "empty window behind the retire
+       pointer" and "retired window whose hits were all late", ring-pipeline model
    * - S4
      - Window settings and BCID in a trigger FIFO entry were unprotected. A flip in ``before``
        narrows the search and the frame leaves incomplete and unflagged.

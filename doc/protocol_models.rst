@@ -51,7 +51,9 @@ with few hits both ends of the range often equal the retire pointer and nothing 
 ``CLAMP_EMPTY_FIX`` to false gives the counterexample (a frame flagged expired with no hit missing).
 
 The model leaves out the late path and the late-loss table, SECDED, more than one engine, trigger
-FIFO overflow, the event FIFO credits and configuration changes.
+FIFO overflow, the event FIFO credits and configuration changes. It also leaves out the engine's
+compare of the window with the retire crossing, because without lost hits and configuration
+changes retirement never passes a window before its search.
 
 Runs
 ----
