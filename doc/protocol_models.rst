@@ -89,7 +89,8 @@ with few hits both ends of the range often equal the retire pointer and nothing 
 The model leaves out the late path and the late-loss table, SECDED, more than one engine, the frames
 of an overflow record, the event FIFO credits and configuration changes. Without a change of
 ``LATENCY`` the hold never binds, because a trigger expires before its first crossing is older than
-``tag - R``, and no window can lose its crossings to retirement before its search.
+``tag - R``, and no window can lose its crossings to retirement before its search. For the same
+reason the model leaves out the engine's compare of the window with the retire crossing.
 
 Runs
 ----
