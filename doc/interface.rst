@@ -199,17 +199,26 @@ Triggers expire so that no search can alias across the tag wrap. The trigger FIF
 pending trigger expired at the age of 960 crossings, and a quadrant that has not finished its search
 of a trigger by the age of 956 crossings gives it up (its hold covers the widest window, 7 crossings
 before ``T``, plus ``D``). A quadrant that finished its search in time reports its hits without the
-flag, even when the trailer leaves later. A quadrant whose data were retired before its search, in
-part or in whole (for example after a latency increase), or whose window reaches back before the
-last reset, also reports the flag. A quadrant with the expired flag may still deliver the hits it
-found before it stopped, and these are hits of the window like any other. An empty window that
-lost nothing is not expired. The trailer's expired bit is the OR of the quadrants' flags, and the
+flag, even when the trailer leaves later.
+
+A quadrant also reports the flag when the first crossing of its window became older than the
+retention ``R`` before the trigger was accepted (for example after a latency increase), whether or
+not the window held hits, and when its window starts at crossing 0 or earlier, before the last
+reset. An empty window that was never older than ``R`` is not expired. Retirement is served at
+least once every four crossings and lags by ``D``, so the flag is free where the first crossing's
+age at acceptance is ``R + 1`` to ``R + 4``, and where ``R`` passed the first crossing, or the last
+earlier trigger that held it finished, in the eight crossings before the acceptance. A window that
+earlier pending triggers held from the time it became older than ``R`` until the acceptance is
+still in the ring, and its flag is free too. A quadrant with the expired flag may still deliver the
+hits it found before it stopped, and these are hits of the window like any other. The trailer's
+expired bit is the OR of the quadrants' flags, and the
 expired-trigger counter steps once for every trigger that any quadrant or the trigger FIFO found
 expired.
 
-While a quadrant holds a trigger, retirement does not pass the first crossing that the trigger
-can need. A hold older than 960 crossings stops retirement at the age of 960 instead, so the data
-of younger pending triggers is kept.
+From its acceptance until every quadrant has finished its search, a trigger keeps retirement from
+passing the first crossing that it can need (``T - 7``, for the widest window), whatever
+``LATENCY`` does meanwhile. A hold older than 960 crossings stops retirement at the age of 960
+instead, so the data of younger pending triggers is kept.
 
 Fast commands
 -------------
@@ -300,7 +309,8 @@ Bit    Name              Set when
 0      overflow          the frame stands for a trigger of an overflow record
 1      dropped           a window crossing overlaps the drop-range table of some quadrant
 2      late              a window crossing overlaps the late-loss table of some quadrant
-3      expired           the trigger expired or its data were retired before the search
+3      expired           the trigger expired, or its window was retired or reaches back before
+                         the last reset
 4      index error       an index entry needed by the search was uncorrectable, or the two
                          entries gave a reversed range
 5      hit error         an uncorrectable hit was discarded
@@ -458,8 +468,9 @@ strobe one cycle early or late                counted; the command word and hits
                                               the strobe are ignored
 register write and a command or hit           a command or hit sampled in the cycle in which the
                                               write takes effect sees the new value
-``LATENCY`` change, triggers pending          pending triggers keep ``T``; later triggers may
-                                              find their data retired and are expired
+``LATENCY`` change, triggers pending          pending triggers keep ``T`` and their data; later
+                                              triggers may find their data retired and are
+                                              expired
 ``WINDOW`` change, triggers pending           applies to triggers whose accepting strobe cycle is
                                               at most six cycles before the write takes effect,
                                               and to every later one
