@@ -19,24 +19,6 @@ Missed targets
   the frames still to be sent hold their hits in the rings, and the ring threshold raises busy.
   The test ``target_busy_seed20`` keeps this case in the default suite as a known failure.
 
-Defects
--------
-
-The tests named below fail on the current RTL and are listed in ``dv/tb/known_failures.txt``.
-
-* A window that was retired before its trigger was accepted, for example after a ``LATENCY``
-  increase, comes out unflagged in every quadrant that stored none of its hits, even when its
-  hits were lost late. The quadrant engine compares only a non-empty index range with the retire
-  pointer. ``retired_window_lost_hits`` sends 48 such triggers and ``retired_window_random``
-  finds two among external and calibration triggers under random writes of ``LATENCY``.
-* A ``LATENCY`` decrease after a trigger's acceptance and before its quadrant fetches it retires
-  the trigger's window, so its frame has no hits and the expired flag. Nothing holds a pending
-  trigger's data before the fetch. ``latency_decrease_pending`` fails when the write takes
-  effect 1 to 7 cycles after the L1A's strobe cycle.
-* A window that starts at crossing 0, -1 or -2 after reset carries no expired flag, because the
-  engine flags only an unwritten index entry at the window's first crossing plus ``D``.
-  ``window_before_reset`` fails on it.
-
 Weaknesses
 ----------
 

@@ -388,11 +388,11 @@ void Model::frame_done(int sequence, int64_t crossing) {
 bool Model::held(const ExpectedFrame& expected) const {
   constexpr int64_t kPending = std::numeric_limits<int64_t>::max();
   int64_t first = expected.trigger_crossing - expected.frame.before;
-  int64_t kept_until = expected.retired_crossing + kRetireBand;
+  int64_t kept_until = expected.retired_crossing + kRetireLag;
   for (const Holder& holder : holders_) {
     if (holder.sequence >= expected.sequence) break;
-    if (holder.hold > first || holder.accept - kRetireBand > kept_until) continue;
-    int64_t until = holder.done == kPending ? kPending : holder.done + kRetireBand;
+    if (holder.hold > first || holder.accept - kRetireLag > kept_until) continue;
+    int64_t until = holder.done == kPending ? kPending : holder.done + kRetireLag;
     kept_until = std::max(kept_until, until);
   }
   return kept_until >= expected.accept_crossing;
@@ -401,7 +401,7 @@ bool Model::held(const ExpectedFrame& expected) const {
 Expiry Model::expiry(const ExpectedFrame& expected) const {
   int64_t first = expected.trigger_crossing - expected.frame.before;
   if (first < 1) return Expiry::kRequired;
-  if (first >= expected.retire_limit + kRetireBand) return Expiry::kNone;
+  if (first >= expected.retire_limit) return Expiry::kNone;
   if (first >= expected.retire_limit - kRetireBand || held(expected)) return Expiry::kFree;
   return Expiry::kRequired;
 }
