@@ -265,6 +265,19 @@ module fv_quadrant_engine
 
   assign o_hit_uncorrectable = hit_uncorrectable;
 
+  // The count takes a kept hit one cycle late, so the check, the window compare and the count's
+  // adder do not share a cycle. The marker is written two or more cycles after the last read
+  // resolves, so the count is complete by then.
+  logic kept_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      kept_r <= 1'b0;
+    end else begin
+      kept_r <= kept;
+    end
+  end
+
   // END MARKER
   logic [LOSS_RANGES-1:0] drop_overlap;
   logic [LOSS_RANGES-1:0] late_overlap;
@@ -360,7 +373,7 @@ module fv_quadrant_engine
 
     // returning reads
     search_nxt.in_flight = search_r.in_flight + IN_FLIGHT_W'(accept) - IN_FLIGHT_W'(resolved);
-    if (kept) begin
+    if (kept_r) begin
       result_nxt.hits = result_r.hits + QUADRANT_HITS_W'(1);
     end
     if (hit_uncorrectable) begin
@@ -558,6 +571,9 @@ module fv_quadrant_engine
 
   a_in_flight_bounded :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) search_r.in_flight <= IN_FLIGHT_MAX);
+
+  a_count_complete_at_marker :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) marker_write |-> !kept_r);
 
   a_read_inside_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
