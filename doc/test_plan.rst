@@ -647,7 +647,7 @@ values from the register header, the specification or the transaction-level mode
    * - The two bytes of a register read belong to one value, taken when the high byte is sent
      - ``read_capture``
    * - A calibration trigger keeps the ``LATENCY`` read with its CAL across a write that lowers
-       it (fails at present, listed in the known failures)
+       it
      - ``calibration_latency``
    * - A calibration trigger accepted after a ``WINDOW`` write takes the new window
      - ``calibration_window``
@@ -662,13 +662,22 @@ values from the register header, the specification or the transaction-level mode
    * - A strobe error lengthens its crossing, whose hits are those presented in the predicted
        phase-0 cycle, and each window holds them with no flag. A strobe in a predicted phase-1
        cycle comes with inputs that are ignored, and counter 18 and ``STATUS`` bit 1 count every
-       unexpected and missing strobe (fails at present, listed in the known failures)
+       unexpected and missing strobe
      - ``strobe_extra``, ``strobe_late`` and ``strobe_errors_random``
    * - A one-cycle low pulse on ``i_rst_n`` in mid-frame gives one cycle of internal reset with
        the outputs of reset and no assertion, the target takes a write that starts in the first
-       cycle after it, and the link and the frames start again as after any reset (fails at
-       present, listed in the known failures)
+       cycle after it, and the link and the frames start again as after any reset
      - ``reset_pulse_320`` and ``reset_pulse_1280``
+   * - A window whose first crossing was older than the retention at acceptance is flagged
+       expired in every quadrant, also where its hits were lost late and nothing of it is stored,
+       under directed and random ``LATENCY`` writes with external and calibration triggers
+     - ``retired_window_lost_hits`` and ``retired_window_random``
+   * - A trigger keeps its window from its acceptance across a write that lowers ``LATENCY`` one
+       to ten cycles after the accepting strobe
+     - ``latency_decrease_pending``
+   * - A window that starts at crossing 0 or earlier after reset is flagged expired in every
+       quadrant, and the windows from crossing 1 on are complete and clean
+     - ``window_before_reset``
 
 Results
 -------
