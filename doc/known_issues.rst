@@ -80,6 +80,26 @@ Weaknesses
   the sweep's check and its write-back. It is not a row of the mutant table.
 * The top-level harness drives complete I2C byte pairs, so an incomplete register pair and a START
   or STOP inside a byte are tested only in the unit testbenches.
+* One acceptance guard serves all four quadrants. After a ``LATENCY`` or trigger-source change
+  that makes a trigger older than an earlier one, the guard holds retirement in every ring until
+  the slowest engine has passed that trigger, which at high occupancy can fill rings or raise
+  busy. A guard per quadrant would cost about 370 more registers.
+* The free band of the expired flag (first-crossing ages ``R + 1`` to ``R + 4`` at acceptance)
+  was derived for a regular strobe. A retire move lands up to eight cycles after its target is
+  formed, so repeated strobe errors right after an acceptance could in principle let a move land
+  after the engine has judged the window. No test drives that.
+* After a strobe error the collector holds a hit until its crossing is ``D`` crossings old, and
+  the hits queued behind it wait as long. One of them can then turn late, and its frames carry
+  the late flag.
+* The top-level harness drives four kinds of strobe error (missing, early, late and staying late,
+  extra). In ``strobe_errors_random`` no window starts at a lengthened crossing, so there only the
+  collector's assertion would show an early write.
+* A top-level test has no time-out of its own. A hang is caught by the time-out of the whole
+  suite (900 s, 3,600 s in the coverage build), which then fails every test as a time-out, and
+  the seed sweep has no time-out at all.
+* The top-level checker counts a trigger whose frame never arrived, and an overflow record, as
+  holding retirement, so the expired flag of a later window can be free where the chip had no
+  hold.
 * The model and the harness are inexact in places no current test reaches. The model clears
   every counter at a CLEAR as if its events showed four cycles after their strobe, while
   COUNTER[26] shows them nine cycles after. It judges a crossing's self-trigger count in the
