@@ -205,12 +205,16 @@ module fv_quadrant_collector #(
   assign age_now = i_timebase.tag - age_tag;
   assign age_bound = TAG_W'(READOUT_DELAY) + TAG_W'(i_config.late_bound);
 
-  assign age_class_nxt = '{
+  // An empty write register is classed as zero, so that its copies hold nothing that reset did
+  // not define.
+  assign age_class_nxt = write_valid_nxt ?
+      '{
           ready: age_now >= TAG_W'(READOUT_DELAY),
           due: age_now == TAG_W'(READOUT_DELAY - 1),
           last: age_now == age_bound,
           late: age_now > age_bound
-      };
+      }
+      : '0;
 
   // The class decides the write as much as the valid bits do, so it is triplicated like them.
   fv_tmr_reg #(
