@@ -388,11 +388,11 @@ void Model::frame_done(int sequence, int64_t crossing) {
 bool Model::held(const ExpectedFrame& expected) const {
   constexpr int64_t kPending = std::numeric_limits<int64_t>::max();
   int64_t first = expected.trigger_crossing - expected.frame.before;
-  int64_t kept_until = expected.retired_crossing + kRetireLag;
+  int64_t kept_until = expected.retired_crossing + kRetireBand;
   for (const Holder& holder : holders_) {
     if (holder.sequence >= expected.sequence) break;
-    if (holder.hold > first || holder.accept - kRetireLag > kept_until) continue;
-    int64_t until = holder.done == kPending ? kPending : holder.done + kRetireLag;
+    if (holder.hold > first || holder.accept - kRetireBand > kept_until) continue;
+    int64_t until = holder.done == kPending ? kPending : holder.done + kRetireBand;
     kept_until = std::max(kept_until, until);
   }
   return kept_until >= expected.accept_crossing;

@@ -77,13 +77,11 @@ constexpr int kSecondHitCrossings = 18;  // held hit read or found late within D
 constexpr int kExpiryAge = 960;
 constexpr int kCalibrationQueue = 4;  // calibration triggers scheduled at once
 
-// Retirement is served at least once every four crossings, so the expired flag of a window whose
-// first crossing is up to this many crossings older than the retention limit is free. A quadrant
-// that reports the flag there may also lack the window's hits.
-constexpr int kRetireBand = 4;
-// A window is also free where the limit passed its first crossing, or a hold on it ended, this
-// many crossings or fewer before its acceptance, because retirement lags by D behind a change.
-constexpr int kRetireLag = 8;
+// Retirement is served at least once every four crossings and lags by D, so the expired flag is
+// free where a window's first crossing lies up to this many crossings below the retention limit,
+// and where the limit passed it, or its last hold ended, this many crossings or fewer before its
+// acceptance. A quadrant that reports the flag there may also lack the window's hits.
+constexpr int kRetireBand = 8;
 constexpr int kHoldReach = 7 + kReadoutDelay;  // crossings before T that a pending trigger may hold
 
 // expired flag of a frame that is not header-only

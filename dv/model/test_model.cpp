@@ -794,8 +794,8 @@ void test_retirement_band() {
     const char* name;
   };
   const Case cases[] = {
-      {862, Expiry::kRequired, "first crossing 5 below the limit"},
-      {863, Expiry::kFree, "first crossing 4 below the limit"},
+      {858, Expiry::kRequired, "first crossing 9 below the limit"},
+      {859, Expiry::kFree, "first crossing 8 below the limit"},
       {866, Expiry::kFree, "first crossing 1 below the limit"},
       {867, Expiry::kNone, "first crossing at the limit"},
   };
@@ -807,7 +807,7 @@ void test_retirement_band() {
     check_equal(static_cast<int>(model.expiry(expected)), static_cast<int>(item.want),
                 std::string("expiry, ") + item.name);
   }
-  check_equal(model.expected().front().retired_crossing, 469 + 125 + 1,
+  check_equal(model.expected().front().retired_crossing, 465 + 125 + 1,
               "crossing in which the window start became older than R");
 
   // the limit moves on once the new R has caught up
