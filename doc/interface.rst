@@ -204,20 +204,23 @@ flag, even when the trailer leaves later.
 A quadrant also reports the flag when the first crossing of its window became older than the
 retention ``R`` before the trigger was accepted (for example after a latency increase), whether or
 not the window held hits, and when its window starts at crossing 0 or earlier, before the last
-reset. An empty window that was never older than ``R`` is not expired. Retirement is served at
-least once every four crossings and lags by ``D``, so the flag is free where the first crossing's
-age at acceptance is ``R + 1`` to ``R + 4``, and where ``R`` passed the first crossing, or the last
-earlier trigger that held it finished, in the eight crossings before the acceptance. A window that
-earlier pending triggers held from the time it became older than ``R`` until the acceptance is
-still in the ring, and its flag is free too. A quadrant with the expired flag may still deliver the
+reset. An empty window that was never older than ``R`` is not expired. Here the retention limit
+is the highest value of ``c - R`` over the crossings ``c`` up to the acceptance, with the ``R`` in
+force in each, and a window older than ``R`` is one whose first crossing lies below the limit.
+Retirement is served at least once every four crossings and lags by ``D``, so the flag is free
+where the first crossing lies at most eight crossings below the limit, and where the limit passed
+the first crossing, or the last earlier trigger that held it in that quadrant finished there, in
+the eight crossings before the acceptance. A window that earlier pending triggers held in a
+quadrant from the time it became older than ``R`` until the acceptance is still in that ring, and
+its flag is free there too. A quadrant with the expired flag may still deliver the
 hits it found before it stopped, and these are hits of the window like any other. The trailer's
 expired bit is the OR of the quadrants' flags, and the
 expired-trigger counter steps once for every trigger that any quadrant or the trigger FIFO found
 expired.
 
-From its acceptance until every quadrant has finished its search, a trigger keeps retirement from
-passing the first crossing that it can need (``T - 7``, for the widest window), whatever
-``LATENCY`` does meanwhile. A hold older than 960 crossings stops retirement at the age of 960
+From its acceptance until a quadrant has finished its search, a trigger keeps that quadrant's
+retirement from passing the first crossing that it can need (``T - 7``, for the widest window),
+whatever ``LATENCY`` does meanwhile. A hold older than 960 crossings stops retirement at the age of 960
 instead, so the data of younger pending triggers is kept.
 
 Fast commands
@@ -469,8 +472,8 @@ strobe one cycle early or late                counted; the command word and hits
 register write and a command or hit           a command or hit sampled in the cycle in which the
                                               write takes effect sees the new value
 ``LATENCY`` change, triggers pending          pending triggers keep ``T`` and their data; later
-                                              triggers may find their data retired and are
-                                              expired
+                                              triggers, and calibration triggers not yet due,
+                                              may find their data retired and are expired
 ``WINDOW`` change, triggers pending           applies to triggers whose accepting strobe cycle is
                                               at most six cycles before the write takes effect,
                                               and to every later one
