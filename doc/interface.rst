@@ -220,8 +220,8 @@ expired.
 
 From its acceptance until a quadrant has finished its search, a trigger keeps that quadrant's
 retirement from passing the first crossing that it can need (``T - 7``, for the widest window),
-whatever ``LATENCY`` does meanwhile. A hold older than 960 crossings stops retirement at the age of 960
-instead, so the data of younger pending triggers is kept.
+whatever ``LATENCY`` does meanwhile. A hold older than 960 crossings stops retirement at the age of
+960 instead, so the data of younger pending triggers is kept.
 
 Fast commands
 -------------
