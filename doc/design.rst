@@ -306,8 +306,16 @@ State                    Action
 ``L`` here is the search late bound captured in the entry. The hold assumes the widest window
 before ``T`` (7 crossings), so a later trigger with a wider window is still covered. The hold
 stays valid until the engine takes the next trigger or finds the FIFO empty with no trigger on its
-way, also while a marker waits for a credit. Once it is older than 960 crossings it follows
-``tag - 960``, so that a long wait cannot wrap it round to a young tag.
+way, also while a marker waits for a credit. A trigger is on its way from the cycle of its
+acceptance pulse until its FIFO write, so a hold is never dropped in the cycle of a pulse. Once it
+is older than 960 crossings it follows ``tag - 960``, so that a long wait cannot wrap it round to a
+young tag.
+
+An engine gives a search up with the expired flag once ``age(T)`` reaches 956, because its hold
+``T - 7 + D`` then turns 960 old. It checks this at the fetch, while it waits for the window, at
+the compare and before every read, so no read is made after the hold has let retirement pass the
+window. A search whose reads were all made before then writes its marker without the flag, also
+when the marker waits for a credit past that age.
 
 **Holds from acceptance.** Every pending trigger is held from the cycle after the timing unit's
 acceptance pulse, four cycles ahead of its FIFO write. That hold reaches the ring one cycle before
@@ -318,7 +326,8 @@ older than that of an earlier one, after a ``LATENCY`` or ``TRIGGER_SOURCE`` cha
 calibration triggers of different latencies, may find every engine holding a younger crossing.
 It enters the matcher's guard instead, which keeps two generations of such triggers:
 
-* The open generation takes each one, and closes whenever no closed generation waits.
+* The open generation takes each one, and closes whenever no closed generation waits. A trigger
+  that arrives in the cycle of a close opens the next generation.
 * The closed generation's boundary is the FIFO write pointer once its last entry has been
   written, three cycles after the close.
 * The closed generation leaves once every engine pointer has reached its boundary.
