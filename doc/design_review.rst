@@ -3,7 +3,9 @@ Design review
 
 The plan was reviewed before design work by reviewers who had no part in it. They worked concrete
 cases through it and reported only faults they could show. A second reading of the plan added the
-cases S1 to S5, and the protocol models added M1 and M2. The table keeps each failing case, its
+cases S1 to S5, and the protocol models added M1 and M2. The change that holds every trigger from
+its acceptance and judges windows against the retire crossing was reviewed in the same way, which
+added V1 to V6. The table keeps each failing case, its
 severity, the fix and the test or run that covers it. Tests are named by their testbench and the
 test or scenario inside it; the top-level tests are those of ``dv/tb``.
 
@@ -161,3 +163,62 @@ test or scenario inside it; the top-level tests are those of ``dv/tb``.
      - unflagged loss
      - The index entry takes the pointer from before the phase-0 write.
      - ring-pipeline model, collector testbench (index model in every scenario)
+   * - V1
+     - Window 7/0, ``LATENCY`` 480, 320 Mb/s. An engine has compared its range at age 500 and
+       waits for a credit until age 958. The hold follows ``tag - 960`` from age 957, and the
+       ring, full, writes new hits into the window's first crossing before the reads. The note
+       did not say that an engine gives up at age 956.
+     - documentation, unflagged loss as read
+     - The engine gives a search up with the expired flag at age 956, at the fetch, in the wait,
+       at the compare and before every read. The design note now says so.
+     - matcher testbench "expiry during a search" and cover point R4 (search given up at age
+       956), top-level ``expiry``
+   * - V2
+     - Calibration triggers P and X in order, ``LATENCY`` lowered to 16 while quadrant 0 is still
+       short of credits for P. Quadrant 3 finishes P, drops its hold, and retires X's window
+       before X is accepted. The specification said a trigger holds retirement until every
+       quadrant has finished.
+     - documentation
+     - Each ring follows its own engine's hold, and the specification now says that a trigger
+       holds each quadrant until that quadrant has finished. X's window is then older than
+       ``R`` in quadrant 3 and flagged there.
+     - top-level ``retired_window_random`` (calibration triggers under ``LATENCY`` writes, with
+       the model's holds per trigger)
+   * - V3
+     - CAL with ``LATENCY`` 100, lowered to 81 ten crossings later, so the window is ``R + 5``
+       old at acceptance. A target formed up to three crossings before it is applied leaves the
+       window unretired and unflagged, against the band of ``R + 1`` to ``R + 4``, and the band's
+       two clauses disagreed.
+     - wrong flag
+     - One band in the specification and the model: the flag is free up to eight crossings
+       below the retention limit and for eight crossings after the limit passed the window or
+       its last hold ended.
+     - model self-test (band edges at 8 and 9 crossings), top-level ``retired_window_random``,
+       ``latency_change`` and ``calibration_latency``
+   * - V4
+     - An engine finds the FIFO empty in the cycle of an acceptance pulse and drops its hold,
+       and ``LATENCY`` lowered one cycle after the command reaches a target before the fetch.
+       The note did not say whether the pulse counts as a trigger on its way.
+     - documentation
+     - A trigger is on its way from the cycle of its pulse until its FIFO write, so no hold is
+       dropped in that cycle. The design note now says so.
+     - matcher testbench "LATENCY lowered just after an acceptance", top-level
+       ``latency_decrease_pending`` (writes 1 to 10 cycles after the accepting strobe)
+   * - V5
+     - An older trigger is accepted in the cycle in which the guard's open generation closes.
+       The boundary, settled three cycles after the close, could leave its entry outside the
+       closed generation.
+     - documentation
+     - A trigger that arrives in the cycle of a close opens the next generation. The design note
+       now says so.
+     - matcher testbench "older trigger behind a busy engine" and "guard of an older trigger
+       past the expiry age"
+   * - V6
+     - Defaults, four calibration triggers waiting to fall due, ``LATENCY`` lowered by 18 or more.
+       Their ``T`` keeps the old ``LATENCY`` but retention follows the new one, so all four find
+       their windows retired, which the row on a ``LATENCY`` change did not say.
+     - documentation
+     - The row of the specification's table of meeting requests now names calibration triggers
+       not yet due.
+     - model self-test (a calibration trigger held or not held across a lowering), top-level
+       ``calibration_latency``
