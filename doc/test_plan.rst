@@ -688,16 +688,16 @@ and one for the total. The last run gave the following figures.
 =================  ======================  ======================  ========
 Quantity           Readout chip            Cluster engine          Target
 =================  ======================  ======================  ========
-lines              100.00% (1,317/1,317)   99.86% (1,385/1,387)    90%
-branches           100.00% (531/531)       99.01% (498/503)        90%
+lines              99.93% (1,368/1,369)    99.86% (1,386/1,388)    90%
+branches           99.82% (560/561)        99.01% (500/505)        90%
 cover points hit   94 of 94                64 of 64                all
 =================  ======================  ======================  ========
 
-The figures are those of ``.ci/run`` in a clean clone on an 8-core machine, where ``make
-coverage`` took the data that ``make test`` had left and only merged it. All 18 runs passed, that
-is the sixteen unit testbenches, the readout chip's default top-level suite of 56 tests (one of
-them a known failure, ``target_busy_seed20``) and the engine's default suite of 48 tests. The
-engine's holes are listed in the known issues.
+The figures are those of ``.ci/run`` in a clean clone, where ``make coverage`` took the data that
+``make test`` had left and only merged it. All 18 runs passed, that is the sixteen unit
+testbenches, the readout chip's default top-level suite of 65 tests (one of them a known failure,
+``target_busy_seed20``) and the engine's default suite of 49 tests. The holes of both tops are
+listed in the known issues.
 
 The saturation of the count spreader's backlog is reached only by its own testbench
 (``tb_count_spreader``). Verilator 5.052 places the counter of an arm after its statements, so an
