@@ -116,8 +116,7 @@ cluster engine's holes are listed with its other entries below.
 
 * The trigger FIFO's count of an uncorrectable entry at its pop (``fv_trigger_fifo``, the
   ``pop_count`` arm) is not reached. It needs an entry with a double upset that the builder pops
-  before the sweep has counted it. The coverage run before the retirement change reached it. Since
-  that change no test does, and which test had reached it was not looked into.
+  before the sweep has counted it, and no test of the current suite does that.
 
 * The saturation of the backlog in ``fv_count_spreader`` is reached only by the spreader's own
   testbench, which holds the input at its largest value until more events are pending than a
