@@ -19,7 +19,7 @@ Missed targets
   the frames still to be sent hold their hits in the rings, and the ring threshold raises busy.
   The test ``target_busy_seed20`` keeps this case in the default suite as a known failure.
 * Test command time on two cores. Pinned to two cores, ``.ci/run`` had run for 87 minutes with 10
-  of its 60 mutant rows left when it was stopped, so it takes more than the 90 minutes aimed at
+  of its 60 mutant rows left, so it takes more than the 90 minutes aimed at
   there. Pinned to six cores it took 36 min 36 s.
 
 Weaknesses
