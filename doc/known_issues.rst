@@ -18,9 +18,9 @@ Missed targets
   L1As (27 in 500 crossings against 12.5 on average at seed 20) keeps the link about 93% full,
   the frames still to be sent hold their hits in the rings, and the ring threshold raises busy.
   The test ``target_busy_seed20`` keeps this case in the default suite as a known failure.
-* Test command time on two cores. Pinned to two cores, ``.ci/run`` had run for 87 minutes with 10
-  of its 60 mutant rows left, so it takes more than the 90 minutes aimed at
-  there. Pinned to six cores it took 36 min 36 s.
+* Test command time on two cores. Pinned to two cores, ``.ci/run`` had run for 87 minutes with 11
+  of its 60 mutant rows left, so it takes more than the 90 minutes aimed at there. Pinned to six
+  cores it took 36 min 36 s.
 
 Weaknesses
 ----------
