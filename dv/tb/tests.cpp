@@ -11,20 +11,16 @@
 
 namespace tb {
 
-namespace {
+// SHARED HELPERS
 
-constexpr double kRateScale[3] = {0.25, 0.5, 1.0};     // link capacity against 1,280 Mb/s
-constexpr const char* kRateName[3] = {"320", "640", "1280"};
+namespace suite {
 
-// HELPERS
-
-void begin(Bench& bench, const ChipSetup& setup, bool release_in_phase1 = false) {
+void begin(Bench& bench, const ChipSetup& setup, bool release_in_phase1) {
   bench.reset(4, release_in_phase1);
   bench.configure(setup);
   bench.commands.set_orbit(bench.crossing() + 7, setup.orbit_length);
 }
 
-// An L1A before this crossing would ask for a window from before the reset.
 uint64_t first_l1a(const Bench& bench, const ChipSetup& setup) {
   return std::max<uint64_t>(bench.crossing() + 1, setup.latency + setup.before + 8);
 }
@@ -45,6 +41,17 @@ void require_frames(Bench& bench, uint64_t frames) {
     bench.error("expected at least " + std::to_string(frames) + " frames, seen " +
                 std::to_string(bench.checker.tally().frames));
 }
+
+}  // namespace suite
+
+namespace {
+
+using namespace suite;
+
+constexpr double kRateScale[3] = {0.25, 0.5, 1.0};     // link capacity against 1,280 Mb/s
+constexpr const char* kRateName[3] = {"320", "640", "1280"};
+
+// HELPERS
 
 // LINK_RATE changes between frames, so the link is drained first to keep the cases apart.
 void switch_rate(Bench& bench, int rate) {

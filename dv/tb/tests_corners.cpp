@@ -25,15 +25,8 @@ constexpr const char* kRateName[3] = {"320", "640", "1280"};
 
 // HELPERS
 
-void begin(Bench& bench, const ChipSetup& setup) {
-  bench.reset();
-  bench.configure(setup);
-  bench.commands.set_orbit(bench.crossing() + 7, setup.orbit_length);
-}
-
-uint64_t first_l1a(const Bench& bench, const ChipSetup& setup) {
-  return std::max<uint64_t>(bench.crossing() + 1, setup.latency + setup.before + 8);
-}
+using suite::begin;
+using suite::first_l1a;
 
 int quadrant_pixel(int quadrant, int index) {
   return fv::pixel_index(4 * quadrant + index % 4, index / 4);

@@ -45,9 +45,7 @@ void begin(Bench& bench, const ChipSetup& setup) {
   bench.upsets_injected = true;
 }
 
-int pixel_of(int quadrant, int index) {
-  return fv::pixel_index(4 * quadrant + index % 4, (index / 4) % 16);
-}
+using suite::pixel_of;
 
 std::string hex(int value) {
   char text[8];

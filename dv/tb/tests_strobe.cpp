@@ -13,19 +13,11 @@ namespace {
 
 // HELPERS
 
-void begin(Bench& bench, const ChipSetup& setup) {
-  bench.reset();
-  bench.configure(setup);
-  bench.commands.set_orbit(bench.crossing() + 7, setup.orbit_length);
-}
-
-uint64_t first_l1a(const Bench& bench, const ChipSetup& setup) {
-  return std::max<uint64_t>(bench.crossing() + 1, setup.latency + setup.before + 8);
-}
-
-int pixel_of(int quadrant, int index) {
-  return fv::pixel_index(4 * quadrant + index % 4, (index / 4) % 16);
-}
+using suite::begin;
+using suite::first_l1a;
+using suite::pixel_of;
+using suite::require_all_hits;
+using suite::require_frames;
 
 std::vector<uint16_t> setup_words(const ChipSetup& setup) {
   return {static_cast<uint16_t>(setup.latency),
@@ -34,19 +26,6 @@ std::vector<uint16_t> setup_words(const ChipSetup& setup) {
           static_cast<uint16_t>(setup.source), static_cast<uint16_t>(setup.self_threshold),
           static_cast<uint16_t>(setup.cal_delay), static_cast<uint16_t>(setup.orbit_length),
           static_cast<uint16_t>(setup.ring_busy_free)};
-}
-
-void require_frames(Bench& bench, uint64_t frames) {
-  if (bench.checker.tally().frames < frames)
-    bench.error("expected at least " + std::to_string(frames) + " frames, seen " +
-                std::to_string(bench.checker.tally().frames));
-}
-
-void require_all_hits(Bench& bench) {
-  const Tally& tally = bench.checker.tally();
-  if (tally.found_hits != tally.expected_hits)
-    bench.error("expected every window hit in its frame, seen " +
-                std::to_string(tally.found_hits) + " of " + std::to_string(tally.expected_hits));
 }
 
 // Assertions are reported and passed over, so that the frames after them are still checked.
